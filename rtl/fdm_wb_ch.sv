@@ -1,0 +1,372 @@
+// One channel's control page: registers with saturation and write rules, the control
+// snapshot to the core, status and counter snapshots back, and the interrupt coalescer.
+module fdm_wb_ch
+  import fdm_pkg::*;
+#(
+    parameter fdm_cfg_t Cfg = CfgMain,
+    localparam int unsigned ChOffBits = 7
+) (
+    // Control domain
+    input  logic                        wb_clk_i,
+    input  logic                        wb_rst_ni,
+    input  logic                        core_up_i,     // 0 while the core is in reset
+    input  logic                        acc_i,         // accepted request to this page
+    input  logic                        we_i,
+    input  logic        [ChOffBits-1:0] off_i,
+    input  logic        [         31:0] wdata_i,
+    input  logic        [         31:0] wmask_i,       // SEL expanded to bits
+    output logic        [         31:0] rdata_o,       // register at off_i
+    output logic                        err_o,         // the access at off_i is refused
+    input  logic                        tick_i,
+    output logic                        cpl_irq_o,     // pulse: completion status bit
+    output logic                        err_irq_o,     // pulse: error status bit
+    // Core domain
+    input  logic                        aclk_i,
+    input  logic                        a_rst_ni,
+    output fdm_ch_ctl_t                 ctl_o,
+    input  fdm_ch_sts_t                 sts_i,
+    // Stream domain
+    input  logic                        s_clk_i,
+    input  logic                        s_blk_rst_ni,
+    input  fdm_cnt_t                    cnt_i
+);
+
+  localparam int unsigned BeatBytes = Cfg.DataBits / 8;
+  localparam int unsigned OffBits = $clog2(BeatBytes);
+  localparam int unsigned RingAlignBits = 4;  // ring base is 16-byte aligned
+  localparam int unsigned RingBaseBits = Cfg.AddrBits - RingAlignBits;
+  localparam int unsigned HalfBits = 16;  // TAIL, IDLE_GAP, IRQ_COUNT, IRQ_TIME
+  localparam int unsigned MaxBurstLim = max_burst_limit(Cfg.DataBits, Cfg.FifoBytes);
+  localparam int unsigned RuntMinLim = runt_min_limit(Cfg.DataBits, Cfg.FifoBytes);
+  localparam int unsigned MaxBeatsLim = MaxBurstLim / BeatBytes;
+  localparam int unsigned CtlBits = $bits(fdm_ch_ctl_t);
+  localparam int unsigned StsBits = $bits(fdm_ch_sts_t);
+  localparam int unsigned CntAllBits = $bits(fdm_cnt_t);
+
+  localparam fdm_ch_ctl_t CtlRst = '{
+      enable: 1'b0,
+      stall: 1'b0,
+      sr_req: 1'b0,
+      weight: WeightBits'(DefWeight),
+      ring_base: '0,
+      ring_log2: Log2Bits'(DefRingLog2),
+      tail: '0,
+      runt_min: RuntBits'(DefRuntMin),
+      idle_gap: GapBits'(DefIdleGap),
+      max_beats: BeatsBits'(DefMaxBurstBytes / BeatBytes)
+  };
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  logic                           enable_q;
+  logic                           stall_q;
+  logic                           sr_req_q;
+  logic                           sr_wait_q;  // request differed from the echo last cycle
+  logic        [  WeightBits-1:0] weight_q;
+  logic                           disabled_q;  // DISABLED as this domain tracks it: ring writable
+  logic        [RingBaseBits-1:0] ring_base_q;
+  logic        [    Log2Bits-1:0] ring_log2_q;
+  logic        [     IdxBits-1:0] tail_q;
+  logic        [    RuntBits-1:0] runt_min_q;
+  logic        [     GapBits-1:0] idle_gap_q;
+  logic        [   BeatsBits-1:0] max_beats_q;
+  logic        [    HalfBits-1:0] irq_count_q;
+  logic        [    HalfBits-1:0] irq_time_q;
+  logic                           sts_valid_q;  // a status snapshot taken since the core came up
+  fdm_state_e                     prev_state_q;
+  logic                           err_irq_q;
+
+  // Snapshots in this domain
+  fdm_ch_sts_t                    sts;
+  logic                           sts_update;
+  fdm_cnt_t                       cnt;
+  fdm_ch_ctl_t                    ctl;
+
+  logic        [    BaseBits-1:0] ring_base_full;
+  logic                           sr_differs;
+  logic                           sr_pending;
+  logic                           sr_echo;
+  logic        [            31:0] merged;
+  logic                           wr;
+  logic                           sr_request;
+  logic                           rebase;
+
+  // CTRL.soft_reset reads 1 from the request until the cycle after the echo matches,
+  // so enable and TAIL writes are refused until the echo's clears have been applied.
+  assign sr_differs = (sr_req_q != sts.sr_echo);
+  assign sr_pending = sr_differs || sr_wait_q;
+  assign sr_echo    = sr_wait_q && !sr_differs;
+
+  assign ring_base_full = BaseBits'({ring_base_q, RingAlignBits'(0)});
+
+  // ---------------------------------------------------------------------------
+  // Read mux and access rules
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    rdata_o = '0;
+    err_o   = 1'b0;
+    unique case (off_i)
+      ChCtrl: begin
+        rdata_o[CtrlEnableBit]             = enable_q;
+        rdata_o[CtrlStallBit]              = stall_q;
+        rdata_o[CtrlSrBit]                 = sr_pending;
+        rdata_o[CtrlWeightLsb+:WeightBits] = weight_q;
+      end
+      ChStatus:        rdata_o = 32'({sts.cause, 5'b0, sts.state});
+      ChErrIndex:      rdata_o = 32'(sts.err_index);
+      ChRingBaseLo:    rdata_o = ring_base_full[31:0];
+      ChRingBaseHi:    rdata_o = ring_base_full[63:32];
+      ChRingLog2:      rdata_o = 32'(ring_log2_q);
+      ChTail:          rdata_o = 32'(tail_q);
+      ChHead:          rdata_o = 32'(sts.head);
+      ChRuntMin:       rdata_o = 32'(runt_min_q);
+      ChIdleGap:       rdata_o = 32'(idle_gap_q);
+      ChMaxBurst:      rdata_o = 32'(max_beats_q) << OffBits;
+      ChIrqCount:      rdata_o = 32'(irq_count_q);
+      ChIrqTime:       rdata_o = 32'(irq_time_q);
+      ChCntProto:      rdata_o = cnt.proto;
+      ChCntKeep:       rdata_o = cnt.keep;
+      ChCntTrunc:      rdata_o = cnt.trunc;
+      ChCntNoTlast:    rdata_o = cnt.no_tlast;
+      ChCntDropNodesc: rdata_o = cnt.drop_nodesc;
+      ChCntDropRunt:   rdata_o = cnt.drop_runt;
+      default:         err_o = 1'b1;
+    endcase
+
+    // SEL: unselected bytes keep their value; saturation applies to the merged word.
+    merged = (rdata_o & ~wmask_i) | (wdata_i & wmask_i);
+
+    if (we_i) begin
+      unique case (off_i)
+        ChStatus, ChErrIndex, ChHead, ChCntProto, ChCntKeep, ChCntTrunc, ChCntNoTlast,
+        ChCntDropNodesc, ChCntDropRunt:
+        err_o = 1'b1;
+        // Ring registers only while DISABLED: records in flight use the latched ring.
+        ChRingBaseLo, ChRingBaseHi, ChRingLog2: err_o = !disabled_q;
+        ChCtrl: err_o = merged[CtrlEnableBit] && sr_pending;
+        ChTail: err_o = sr_pending;
+        default: ;
+      endcase
+    end
+  end
+
+  assign wr = acc_i && we_i && !err_o;
+  // A request while one is pending is the same request; toggling again would cancel it.
+  assign sr_request = wr && (off_i == ChCtrl) && wdata_i[CtrlSrBit] && wmask_i[CtrlSrBit] &&
+      !sr_pending && core_up_i;
+
+  // ---------------------------------------------------------------------------
+  // Register updates; core reset and soft-reset echo override the write
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge wb_clk_i or negedge wb_rst_ni) begin
+    if (!wb_rst_ni) begin
+      enable_q    <= CtlRst.enable;
+      stall_q     <= CtlRst.stall;
+      sr_req_q    <= CtlRst.sr_req;
+      sr_wait_q   <= 1'b0;
+      weight_q    <= CtlRst.weight;
+      disabled_q  <= 1'b1;
+      ring_base_q <= '0;
+      ring_log2_q <= CtlRst.ring_log2;
+      tail_q      <= CtlRst.tail;
+      runt_min_q  <= CtlRst.runt_min;
+      idle_gap_q  <= CtlRst.idle_gap;
+      max_beats_q <= CtlRst.max_beats;
+      irq_count_q <= '0;
+      irq_time_q  <= '0;
+    end else begin
+      sr_wait_q <= sr_differs;
+
+      if (wr) begin
+        unique case (off_i)
+          ChCtrl: begin
+            stall_q <= merged[CtrlStallBit];
+            weight_q <= (merged[CtrlWeightLsb+:WeightBits] == '0) ? WeightBits'(1) :
+                merged[CtrlWeightLsb+:WeightBits];
+            if (sr_request) begin
+              // Enable goes low with the request in one snapshot, so the core cannot
+              // restart the channel on a stale TAIL when its drain finishes.
+              sr_req_q <= !sr_req_q;
+              enable_q <= 1'b0;
+            end else begin
+              enable_q <= merged[CtrlEnableBit];
+              if (merged[CtrlEnableBit]) disabled_q <= 1'b0;
+            end
+          end
+          ChRingBaseLo:
+          ring_base_q <= RingBaseBits'({ring_base_full[63:32], merged} >> RingAlignBits);
+          ChRingBaseHi:
+          ring_base_q <= RingBaseBits'({merged, ring_base_full[31:0]} >> RingAlignBits);
+          ChRingLog2: begin
+            if (merged == '0) ring_log2_q <= Log2Bits'(1);
+            else if (merged > 32'(MaxRingLog2)) ring_log2_q <= Log2Bits'(MaxRingLog2);
+            else ring_log2_q <= merged[Log2Bits-1:0];
+          end
+          ChTail: tail_q <= merged[IdxBits-1:0];
+          ChRuntMin: begin
+            if (merged == '0) runt_min_q <= RuntBits'(1);
+            else if (merged > 32'(RuntMinLim)) runt_min_q <= RuntBits'(RuntMinLim);
+            else runt_min_q <= merged[RuntBits-1:0];
+          end
+          ChIdleGap: idle_gap_q <= merged[GapBits-1:0];
+          // Bytes, clamped to [one beat, limit] and rounded down to whole beats.
+          ChMaxBurst: begin
+            if (merged < 32'(BeatBytes)) max_beats_q <= BeatsBits'(1);
+            else if (merged > 32'(MaxBurstLim)) max_beats_q <= BeatsBits'(MaxBeatsLim);
+            else max_beats_q <= BeatsBits'(merged >> OffBits);
+          end
+          ChIrqCount: irq_count_q <= merged[HalfBits-1:0];
+          ChIrqTime: irq_time_q <= merged[HalfBits-1:0];
+          default: ;
+        endcase
+      end
+
+      // Soft reset done: HEAD is 0 in the core, so TAIL restarts at 0 too.
+      if (sr_echo) begin
+        enable_q   <= 1'b0;
+        tail_q     <= '0;
+        disabled_q <= 1'b1;
+      end
+
+      // Core in reset: it will come up DISABLED with HEAD = 0 and the echo at 0.
+      if (!core_up_i) begin
+        enable_q   <= 1'b0;
+        sr_req_q   <= 1'b0;
+        tail_q     <= '0;
+        disabled_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control snapshot to the core (resampled continuously, latest wins)
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    ctl           = CtlRst;
+    ctl.enable    = enable_q;
+    ctl.stall     = stall_q;
+    ctl.sr_req    = sr_req_q;
+    ctl.weight    = weight_q;
+    ctl.ring_base = ring_base_full;
+    ctl.ring_log2 = ring_log2_q;
+    ctl.tail      = tail_q;
+    ctl.runt_min  = runt_min_q;
+    ctl.idle_gap  = idle_gap_q;
+    ctl.max_beats = max_beats_q;
+  end
+
+  fdm_hs_sync #(
+      .Width (CtlBits),
+      .RstVal(CtlRst)
+  ) u_ctl_sync (
+      .src_clk_i   (wb_clk_i),
+      .src_rst_ni  (wb_rst_ni),
+      .src_data_i  (ctl),
+      .dst_clk_i   (aclk_i),
+      .dst_rst_ni  (a_rst_ni),
+      .dst_data_o  (ctl_o),
+      /* verilator lint_off PINCONNECTEMPTY */  // values are read as levels
+      .dst_update_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status and counter snapshots from the core and the stream domain
+  // ---------------------------------------------------------------------------
+  fdm_hs_sync #(
+      .Width (StsBits),
+      .RstVal('0)
+  ) u_sts_sync (
+      .src_clk_i   (aclk_i),
+      .src_rst_ni  (a_rst_ni),
+      .src_data_i  (sts_i),
+      .dst_clk_i   (wb_clk_i),
+      .dst_rst_ni  (wb_rst_ni),
+      .dst_data_o  (sts),
+      .dst_update_o(sts_update)
+  );
+
+  fdm_hs_sync #(
+      .Width (CntAllBits),
+      .RstVal('0)
+  ) u_cnt_sync (
+      .src_clk_i   (s_clk_i),
+      .src_rst_ni  (s_blk_rst_ni),
+      .src_data_i  (cnt_i),
+      .dst_clk_i   (wb_clk_i),
+      .dst_rst_ni  (wb_rst_ni),
+      .dst_data_o  (cnt),
+      /* verilator lint_off PINCONNECTEMPTY */  // values are read as levels
+      .dst_update_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ---------------------------------------------------------------------------
+  // Interrupt sources
+  // ---------------------------------------------------------------------------
+  // After either reset the snapshot may be stale until the first transfer sampled
+  // since the core came up; until then the coalescer only follows HEAD.
+  always_ff @(posedge wb_clk_i or negedge wb_rst_ni) begin
+    if (!wb_rst_ni) begin
+      sts_valid_q  <= 1'b0;
+      prev_state_q <= StDisabled;
+      err_irq_q    <= 1'b0;
+    end else begin
+      if (!core_up_i) sts_valid_q <= 1'b0;
+      else if (sts_update) sts_valid_q <= 1'b1;
+      prev_state_q <= sts.state;
+      err_irq_q    <= sts_valid_q && core_up_i && (sts.state == StHalted) &&
+          (prev_state_q != StHalted);
+    end
+  end
+
+  // HEAD is 0 whenever the core shows DISABLED (power-up or after any soft reset,
+  // including those the core starts itself), so those snapshots re-baseline too.
+  assign rebase = !sts_valid_q || !core_up_i || sr_echo || (sts.state == StDisabled);
+
+  fdm_wb_irq u_irq (
+      .clk_i      (wb_clk_i),
+      .rst_ni     (wb_rst_ni),
+      .rebase_i   (rebase),
+      .head_i     (sts.head),
+      .count_lim_i(irq_count_q),
+      .time_lim_i (irq_time_q),
+      .tick_i     (tick_i),
+      .fire_o     (cpl_irq_o)
+  );
+
+  assign err_irq_o = err_irq_q;
+
+`ifndef SYNTHESIS
+  // Snapshot values stay inside the clamp ranges in both domains.
+  a_ctl_range :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    (ctl.weight != '0) && (ctl.ring_log2 != '0) &&
+    (ctl.runt_min != '0) && (32'(ctl.runt_min) <= RuntMinLim) &&
+    (ctl.max_beats != '0) && (32'(ctl.max_beats) <= MaxBeatsLim) &&
+    (ctl.ring_base[RingAlignBits-1:0] == '0) && ((ctl.ring_base >> Cfg.AddrBits) == '0));
+  a_ctl_o_range :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    (ctl_o.weight != '0) && (ctl_o.ring_log2 != '0) &&
+    (ctl_o.runt_min != '0) && (32'(ctl_o.runt_min) <= RuntMinLim) &&
+    (ctl_o.max_beats != '0) && (32'(ctl_o.max_beats) <= MaxBeatsLim));
+  // No second request toggle while one is outstanding.
+  a_sr_one_toggle :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) sr_pending && core_up_i |=> $stable(
+      sr_req_q
+  ));
+  a_sr_clears_enable :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) sr_request |=> !enable_q);
+  a_ring_write_disabled :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) !disabled_q |=> $stable(
+      ring_base_q
+  ) && $stable(
+      ring_log2_q
+  ));
+  a_core_down_clears :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    !core_up_i |=> !enable_q && !sr_req_q && (tail_q == '0) && disabled_q);
+`endif
+
+endmodule
