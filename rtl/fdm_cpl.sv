@@ -1,0 +1,430 @@
+// Completion unit: per-channel B tag FIFOs, packet info, completion record requests,
+// global error bits, and one fdm_chctl (state, cause, HEAD, drain) per channel.
+module fdm_cpl
+  import fdm_pkg::*;
+#(
+    parameter fdm_cfg_t Cfg = CfgMain,
+    parameter type b_chan_t = main_b_chan_t,
+    localparam int unsigned ChBits = (Cfg.NumCh > 1) ? $clog2(Cfg.NumCh) : 1
+) (
+    input  logic                                         aclk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also sampled by the assertions' disable iff
+    input  logic                                         a_rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // AXI B
+    input  b_chan_t                                      b_i,
+    input  logic                                         b_valid_i,
+    output logic                                         b_ready_o,
+    // Tags from fdm_burst, one per grant in AW order
+    input  logic                                         tag_valid_i,
+    input  logic         [      ChBits-1:0]              tag_ch_i,
+    input  logic                                         tag_rec_i,
+    input  logic                                         tag_last_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // records are 16-byte aligned: low bits not kept
+    input  logic         [Cfg.AddrBits-1:0]              tag_rec_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // ring order is tracked by counters; see fdm_chctl
+    input  logic         [     IdxBits-1:0]              tag_idx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [     LenBits-1:0]              tag_bytes_i,
+    input  fdm_flags_t                                   tag_flags_i,
+    input  logic         [      TsBits-1:0]              tag_ts_i,
+    output logic                                         slot_free_o,
+    // Completion record requests to fdm_burst; the handshake is the grant
+    output logic                                         rec_valid_o,
+    input  logic                                         rec_ready_i,
+    output logic         [      ChBits-1:0]              rec_ch_o,
+    output logic         [Cfg.AddrBits-1:0]              rec_addr_o,
+    output logic         [     RecBits-1:0]              rec_data_o,
+    // Control snapshots and domain levels
+    /* verilator lint_off UNUSEDSIGNAL */  // only enable and the soft-reset toggle act here
+    input  fdm_ch_ctl_t  [   Cfg.NumCh-1:0]              ctl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         wb_up_i,
+    input  logic         [   Cfg.NumCh-1:0]              s_up_i,
+    // fdm_desc
+    input  logic         [   Cfg.NumCh-1:0]              poison_valid_i,
+    input  logic         [   Cfg.NumCh-1:0][IdxBits-1:0] poison_idx_i,
+    input  fdm_cause_e   [   Cfg.NumCh-1:0]              poison_cause_i,
+    input  logic         [   Cfg.NumCh-1:0]              overrun_i,
+    input  logic         [   Cfg.NumCh-1:0]              rd_busy_i,
+    input  logic                                         unexp_r_i,
+    // fdm_pktfifo
+    input  logic         [   Cfg.NumCh-1:0]              flush_done_i,
+    // Channel state
+    output fdm_state_e   [   Cfg.NumCh-1:0]              ch_state_o,
+    output logic         [   Cfg.NumCh-1:0]              ch_run_o,
+    output logic         [   Cfg.NumCh-1:0]              ch_start_o,
+    output logic         [   Cfg.NumCh-1:0]              ch_flush_o,
+    output logic         [   Cfg.NumCh-1:0][IdxBits-1:0] head_o,
+    output fdm_ch_sts_t  [   Cfg.NumCh-1:0]              sts_o,
+    output fdm_glb_sts_t                                 glb_o
+);
+
+  localparam int unsigned NumCh = Cfg.NumCh;
+  localparam int unsigned AddrBits = Cfg.AddrBits;
+  localparam int unsigned IdBits = Cfg.IdBits;
+  localparam int unsigned TagDepth = Cfg.WrSlots;  // one tag per write in flight
+  // Packets waiting for their last B or for their record to be read. A freed slot can
+  // start a new packet before the record of the last one is granted, so the bound is
+  // above the slot count; twice it, asserted.
+  localparam int unsigned PktDepth = 1 << $clog2(2 * Cfg.WrSlots);
+  localparam int unsigned PktPtrBits = $clog2(PktDepth);
+  localparam int unsigned RecAlign = 4;  // records are 16 bytes, 16-byte aligned
+
+  typedef struct packed {
+    logic rec;   // completion record
+    logic last;  // last data burst of a packet
+  } tag_t;
+
+  typedef struct packed {
+    logic [TsBits-1:0]            ts;
+    fdm_flags_t                   flags;
+    logic [LenBits-1:0]           bytes;
+    logic [AddrBits-RecAlign-1:0] addr;   // record address / 16
+  } pkt_info_t;
+
+  localparam int unsigned InfoBits = $bits(pkt_info_t);
+  localparam int unsigned RamDepth = (1 << ChBits) * PktDepth;  // {channel, pointer}
+  localparam int unsigned RamAddrBits = ChBits + PktPtrBits;
+  // Past the flop limit the wrapper tiles 64-bit-wide macros: pad to whole tiles.
+  localparam int unsigned RamBits = (RamDepth * InfoBits > 4096) ?
+                                    ((InfoBits + 63) / 64) * 64 : InfoBits;
+
+  // ---------------------------------------------------------------------------
+  // Input registers: B from the bus, tags from fdm_burst
+  // ---------------------------------------------------------------------------
+  logic                   b_ready_q;
+  logic                   b_valid_q;
+  logic      [IdBits-1:0] b_id_q;
+  logic      [       1:0] b_resp_q;
+  logic                   tag_valid_q;
+  logic      [ChBits-1:0] tag_ch_q;
+  tag_t                   tag_q;
+  pkt_info_t              tag_info_q;
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      b_ready_q   <= 1'b0;
+      b_valid_q   <= 1'b0;
+      tag_valid_q <= 1'b0;
+    end else begin
+      b_ready_q   <= 1'b1;  // BREADY always high: a B never waits
+      b_valid_q   <= b_valid_i && b_ready_q;
+      tag_valid_q <= tag_valid_i;
+    end
+  end
+
+  always_ff @(posedge aclk_i) begin
+    if (b_valid_i && b_ready_q) begin
+      b_id_q   <= b_i.id;
+      b_resp_q <= b_i.resp;
+    end
+    if (tag_valid_i) begin
+      tag_ch_q         <= tag_ch_i;
+      tag_q.rec        <= tag_rec_i;
+      tag_q.last       <= tag_last_i && !tag_rec_i;
+      tag_info_q.ts    <= tag_ts_i;
+      tag_info_q.flags <= tag_flags_i;
+      tag_info_q.bytes <= tag_bytes_i;
+      tag_info_q.addr  <= tag_rec_addr_i[AddrBits-1:RecAlign];
+    end
+  end
+
+  assign b_ready_o = b_ready_q;
+
+  // ---------------------------------------------------------------------------
+  // Per-channel tag FIFOs: a channel's writes share its AWID, so its Bs pop in order.
+  // ---------------------------------------------------------------------------
+  logic [NumCh-1:0] flush;
+  logic [NumCh-1:0] tag_push;
+  logic [NumCh-1:0] tag_full;
+  logic [NumCh-1:0] tags_empty;
+  tag_t [NumCh-1:0] tag_head;
+  logic [NumCh-1:0] b_pop;
+
+  localparam int unsigned TagCntBits = $clog2(TagDepth + 1);
+  logic [NumCh-1:0][TagCntBits-1:0] tag_count;
+
+  for (genvar i = 0; i < NumCh; i++) begin : gen_tags
+    assign tag_push[i] = tag_valid_q && (tag_ch_q == ChBits'(i));
+    assign b_pop[i]    = b_valid_q && (b_id_q == IdBits'(i)) && !tags_empty[i];
+
+    fdm_fifo #(
+        .Width($bits(tag_t)),
+        .Depth(TagDepth)
+    ) u_tag_fifo (
+        .clk_i  (aclk_i),
+        .rst_ni (a_rst_ni),
+        .clr_i  (flush[i]),
+        .push_i (tag_push[i]),
+        .data_i (tag_q),
+        .pop_i  (b_pop[i]),
+        .data_o (tag_head[i]),
+        .empty_o(tags_empty[i]),
+        .full_o (tag_full[i]),
+        .count_o(tag_count[i])
+    );
+  end
+
+  // Unexpected B: dropped, frees nothing, sticky error bit.
+  logic b_unexp;
+  assign b_unexp = b_valid_q && !(|b_pop);
+
+  // ---------------------------------------------------------------------------
+  // Channel state machines
+  // ---------------------------------------------------------------------------
+  logic [NumCh-1:0] pkt_ok;
+  logic [NumCh-1:0] rec_drop;
+  logic [NumCh-1:0] rec_busy;
+
+  for (genvar i = 0; i < NumCh; i++) begin : gen_ch
+    fdm_chctl u_chctl (
+        .aclk_i        (aclk_i),
+        .a_rst_ni      (a_rst_ni),
+        .enable_i      (ctl_i[i].enable),
+        .sr_req_i      (ctl_i[i].sr_req),
+        .wb_up_i       (wb_up_i),
+        .s_up_i        (s_up_i[i]),
+        .b_pop_i       (b_pop[i]),
+        .b_rec_i       (tag_head[i].rec),
+        .b_last_i      (tag_head[i].last),
+        .b_resp_i      (b_resp_q),
+        .poison_valid_i(poison_valid_i[i]),
+        .poison_idx_i  (poison_idx_i[i]),
+        .poison_cause_i(poison_cause_i[i]),
+        .overrun_i     (overrun_i[i]),
+        .rd_busy_i     (rd_busy_i[i]),
+        .tags_empty_i  (tags_empty[i]),
+        .rec_busy_i    (rec_busy[i]),
+        .flush_done_i  (flush_done_i[i]),
+        .pkt_ok_o      (pkt_ok[i]),
+        .rec_drop_o    (rec_drop[i]),
+        .state_o       (ch_state_o[i]),
+        .run_o         (ch_run_o[i]),
+        .start_o       (ch_start_o[i]),
+        .flush_o       (flush[i]),
+        .head_o        (head_o[i]),
+        .sts_o         (sts_o[i])
+    );
+  end
+
+  assign ch_flush_o = flush;
+
+  // ---------------------------------------------------------------------------
+  // Packet info: one shared 1R1W RAM, a {channel, pointer} region per channel. Written
+  // at the tag of a packet's last burst, read in ring order when its record is due.
+  // ---------------------------------------------------------------------------
+  logic [      NumCh-1:0][PktPtrBits:0] pkt_wr_q;  // pointers with a wrap bit
+  logic [      NumCh-1:0][PktPtrBits:0] pkt_rd_q;
+  logic [      NumCh-1:0][PktPtrBits:0] done_q;  // packets complete and OKAY, record not read
+  logic [      NumCh-1:0]               pkt_push;
+  logic [      NumCh-1:0]               rd_issue_ch;
+
+  logic                                 ram_we;
+  logic [RamAddrBits-1:0]               ram_waddr;
+  logic [    RamBits-1:0]               ram_wdata;
+  logic                                 ram_re;
+  logic [RamAddrBits-1:0]               ram_raddr;
+  /* verilator lint_off UNUSEDSIGNAL */  // tile padding above the packet info
+  logic [    RamBits-1:0]               ram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar i = 0; i < NumCh; i++) begin : gen_pkt_push
+    assign pkt_push[i] = tag_push[i] && tag_q.last && !flush[i];
+  end
+
+  assign ram_we    = |pkt_push;
+  assign ram_waddr = {tag_ch_q, pkt_wr_q[tag_ch_q][PktPtrBits-1:0]};
+  assign ram_wdata = RamBits'(tag_info_q);
+
+  fdm_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width(RamBits)
+  ) u_pkt_ram (
+      .wclk_i (aclk_i),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .rclk_i (aclk_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      pkt_wr_q <= '0;
+      pkt_rd_q <= '0;
+      done_q   <= '0;
+    end else begin
+      for (int i = 0; i < NumCh; i++) begin
+        if (flush[i]) begin
+          pkt_wr_q[i] <= '0;
+          pkt_rd_q[i] <= '0;
+          done_q[i]   <= '0;
+        end else begin
+          if (pkt_push[i]) pkt_wr_q[i] <= pkt_wr_q[i] + 1'b1;
+          if (rd_issue_ch[i]) pkt_rd_q[i] <= pkt_rd_q[i] + 1'b1;
+          done_q[i] <= done_q[i] + (PktPtrBits + 1)'(pkt_ok[i]) - (PktPtrBits + 1)'(rd_issue_ch[i]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record requests: round-robin pick of a channel with a record due, RAM read, then
+  // the registered request. One read in flight; the request register is free when it
+  // lands, so a record leaves every two cycles when eight meet.
+  // ---------------------------------------------------------------------------
+  logic [   NumCh-1:0] rec_due;
+  logic                pick_valid;
+  logic [  ChBits-1:0] pick_ch;
+  logic [  ChBits-1:0] rr_last_q;
+  logic                rd_issue;
+  logic                rd_valid_q;
+  logic [  ChBits-1:0] rd_ch_q;
+  logic                rec_valid_q;
+  logic [  ChBits-1:0] rec_ch_q;
+  logic [AddrBits-1:0] rec_addr_q;
+  logic [ RecBits-1:0] rec_data_q;
+
+  for (genvar i = 0; i < NumCh; i++) begin : gen_rec_due
+    // Registered state only: a read issued as the channel starts draining is dropped.
+    assign rec_due[i] = (done_q[i] != '0) && (ch_state_o[i] != StDraining) && !flush[i];
+    assign rd_issue_ch[i] = rd_issue && (pick_ch == ChBits'(i));
+    assign rec_busy[i]    = (rd_valid_q && (rd_ch_q == ChBits'(i))) ||
+                            (rec_valid_q && (rec_ch_q == ChBits'(i)));
+  end
+
+  // Lowest channel with a record due after the last one served, else the lowest overall.
+  always_comb begin
+    pick_valid = |rec_due;
+    pick_ch    = '0;
+    for (int i = NumCh - 1; i >= 0; i--) begin
+      if (rec_due[i]) pick_ch = ChBits'(i);
+    end
+    for (int i = NumCh - 1; i >= 0; i--) begin
+      if (rec_due[i] && (ChBits'(i) > rr_last_q)) pick_ch = ChBits'(i);
+    end
+  end
+
+  assign rd_issue  = pick_valid && !rd_valid_q && (!rec_valid_q || rec_ready_i);
+  assign ram_re    = rd_issue;
+  assign ram_raddr = {pick_ch, pkt_rd_q[pick_ch][PktPtrBits-1:0]};
+
+  pkt_info_t        rd_info;
+  logic      [31:0] rec_status;
+  logic             rec_load;
+
+  assign rd_info = pkt_info_t'(ram_rdata[InfoBits-1:0]);
+
+  always_comb begin
+    rec_status               = '0;  // OWN (bit 31) = 0: the slot goes back to software
+    rec_status[RecDoneBit]   = 1'b1;
+    rec_status[FlagBits-1:0] = rd_info.flags;
+  end
+
+  // A record of a channel that starts draining is dropped, loaded or waiting.
+  assign rec_load = rd_valid_q && !rec_drop[rd_ch_q];
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      rr_last_q   <= '0;
+      rd_valid_q  <= 1'b0;
+      rd_ch_q     <= '0;
+      rec_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_issue;
+      if (rd_issue) begin
+        rr_last_q <= pick_ch;
+        rd_ch_q   <= pick_ch;
+      end
+      if (rec_load) rec_valid_q <= 1'b1;
+      else if (rec_valid_q && (rec_ready_i || rec_drop[rec_ch_q])) rec_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge aclk_i) begin
+    if (rec_load) begin
+      rec_ch_q   <= rd_ch_q;
+      rec_addr_q <= {rd_info.addr, RecAlign'(0)};
+      rec_data_q <= {rec_status, rd_info.bytes, rd_info.ts};
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_ch_o    = rec_ch_q;
+  assign rec_addr_o  = rec_addr_q;
+  assign rec_data_o  = rec_data_q;
+
+  // ---------------------------------------------------------------------------
+  // Slot return and global status
+  // ---------------------------------------------------------------------------
+  logic         slot_free_q;
+  fdm_glb_sts_t glb_q;
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      slot_free_q <= 1'b0;
+      glb_q       <= '0;
+    end else begin
+      slot_free_q <= |b_pop;
+      if (b_unexp) glb_q.unexp_b <= 1'b1;
+      if (unexp_r_i) glb_q.unexp_r <= 1'b1;
+    end
+  end
+
+  assign slot_free_o = slot_free_q;
+  assign glb_o       = glb_q;
+
+`ifndef SYNTHESIS
+  logic [NumCh-1:0][PktPtrBits:0] pkt_count;
+  for (genvar i = 0; i < NumCh; i++) begin : gen_pkt_count
+    assign pkt_count[i] = pkt_wr_q[i] - pkt_rd_q[i];
+  end
+
+  a_b_ready :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) b_ready_q |=> b_ready_q);
+  a_tag_no_overflow :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) (tag_push & tag_full & ~flush) == '0);
+  a_slot_free_on_pop :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) slot_free_q |-> $past(|b_pop));
+  a_one_pop :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) $onehot0(b_pop));
+  a_rec_stable :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    rec_valid_q && !rec_ready_i && !rec_drop[rec_ch_q] |=>
+      rec_valid_q && $stable(
+      rec_ch_q
+  ) && $stable(
+      rec_addr_q
+  ) && $stable(
+      rec_data_q
+  ));
+  a_no_rec_in_draining :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    rec_valid_q |-> ch_state_o[rec_ch_q] != StDraining);
+  a_rec_load_free :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) rd_valid_q |-> !rec_valid_q);
+
+  for (genvar i = 0; i < NumCh; i++) begin : gen_pkt_asserts
+    a_pkt_no_overflow :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      pkt_push[i] |-> pkt_count[i] < (PktPtrBits + 1)'(PktDepth));
+    // A record is due only for a packet whose info is stored and not yet read.
+    a_done_le_count :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni) done_q[i] <= pkt_count[i]);
+    a_pkt_ok_has_info :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      pkt_ok[i] |-> done_q[i] < pkt_count[i]);
+    a_tag_count :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      tag_count[i] <= TagCntBits'(TagDepth));
+    a_flush_quiet :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      flush[i] |-> !tag_push[i] && !rd_issue_ch[i]);
+  end
+`endif
+
+endmodule
