@@ -1,0 +1,374 @@
+"""Directed unit tests of the transaction model alone, expected values worked out by hand
+from the specification."""
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from fdm_cfg import CFGS, CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, Cause, Flag, State  # noqa: E402
+from fdm_model import FdmModel, RawPacket  # noqa: E402
+
+RING = 0x1000
+BUF = 0x10000
+
+
+def payload(n, seed=1):
+    return bytes((seed * 7 + 13 * i) & 0xFF for i in range(n))
+
+
+def rec(ts, nbytes, flags=0):
+    return (ts.to_bytes(8, "little") + nbytes.to_bytes(4, "little")
+            + ((1 << 30) | flags).to_bytes(4, "little"))
+
+
+def setup(cfg="main", log2=2, descs=((BUF, 256),), stall=False, runt_min=None):
+    """Ring at RING with the given descriptors posted and the channel enabled."""
+    m = FdmModel(CFGS[cfg])
+    assert m.reg_write(0, "RING_BASE_LO", RING) == (False, RING)
+    assert m.reg_write(0, "RING_LOG2", log2) == (False, log2)
+    if runt_min is not None:
+        m.reg_write(0, "RUNT_MIN", runt_min)
+    for i, (addr, length) in enumerate(descs):
+        m.desc_write(0, i, addr, length)
+    m.reg_write(0, "TAIL", len(descs))
+    m.reg_write(0, "CTRL", CTRL_ENABLE | (CTRL_STALL if stall else 0))
+    return m
+
+
+def covered(ranges, lo, hi):
+    return any(a <= lo and hi <= b for a, b in ranges)
+
+
+def image_at(m, addr, n):
+    exp = m.expected_bytes()
+    return bytes(exp[a] for a in range(addr, addr + n))
+
+
+def test_single_packet_and_record():
+    m = setup()
+    data = payload(100)
+    m.packet(0, RawPacket(data, ts=5))
+    assert image_at(m, BUF, 100) == data
+    assert BUF + 100 not in m.expected_bytes()  # rest of the buffer untouched
+    assert image_at(m, RING, 16) == rec(5, 100)
+    assert m.records(0) == [{"index": 0, "ts": 5, "bytes": 100, "flags": 0}]
+    assert m.head(0) == 1 and m.state(0) == State.RUNNING and m.cause(0) == Cause.NONE
+    assert all(v == 0 for v in m.counters(0).values())
+    assert covered(m.allowed_ranges(), BUF, BUF + 256)
+    assert covered(m.allowed_ranges(), RING, RING + 16)
+    assert m.unknown_ranges() == []
+
+
+def test_truncation():
+    m = setup(descs=((BUF, 64),))
+    data = payload(100)
+    m.packet(0, RawPacket(data, ts=9))
+    assert image_at(m, BUF, 64) == data[:64]
+    assert BUF + 64 not in m.expected_bytes()
+    assert m.records(0)[0]["bytes"] == 64 and m.records(0)[0]["flags"] == Flag.TRUNC
+    assert image_at(m, RING, 16) == rec(9, 64, Flag.TRUNC)
+    assert m.counters(0)["TRUNC"] == 1
+
+
+def test_runt_keeps_descriptor():
+    m = setup(descs=((BUF, 256), (BUF + 0x1000, 256)), runt_min=64)
+    m.packet(0, RawPacket(payload(10), ts=1))   # runt
+    m.packet(0, RawPacket(b"", ts=2))           # zero bytes: always a runt
+    m.packet(0, RawPacket(payload(64), ts=3))   # exactly RUNT_MIN: kept, takes slot 0
+    assert m.counters(0)["DROP_RUNT"] == 2
+    assert m.records(0) == [{"index": 0, "ts": 3, "bytes": 64, "flags": 0}]
+    assert image_at(m, BUF, 64) == payload(64)
+    assert m.head(0) == 1
+
+
+def test_runt_threshold_is_capped_by_buffer_length():
+    m = setup(descs=((BUF, 32),), runt_min=64)
+    m.packet(0, RawPacket(payload(40), ts=4))  # 40 >= min(64, 32): truncated, not a runt
+    assert m.counters(0)["DROP_RUNT"] == 0
+    assert m.records(0)[0]["bytes"] == 32 and m.records(0)[0]["flags"] == Flag.TRUNC
+
+
+def test_zero_byte_packet_is_runt_at_runt_min_1():
+    m = setup()
+    m.packet(0, RawPacket(b"", keep=True, ts=1))
+    assert m.counters(0)["DROP_RUNT"] == 1 and m.counters(0)["KEEP"] == 1
+    assert m.records(0) == []
+
+
+def test_ring_wrap_onto_unowned_descriptor():
+    descs = [(BUF + 0x1000 * i, 128) for i in range(4)]
+    m = setup(log2=2, descs=descs)
+    for i in range(4):
+        m.packet(0, RawPacket(payload(50, i), ts=100 + i))
+    assert m.head(0) == 4
+    # Software posts index 4 without rewriting slot 0: it holds record 0, OWN = 0.
+    m.reg_write(0, "TAIL", 5)
+    assert m.state(0) == State.HALTED
+    assert m.cause(0) == Cause.DESC_UNOWNED and m.err_index(0) == 4
+    m.packet(0, RawPacket(payload(50, 9), ts=200))
+    assert m.counters(0)["DROP_NODESC"] == 1
+    assert image_at(m, RING, 16) == rec(100, 50)  # slot 0 keeps record 0
+    assert [r["index"] for r in m.records(0)] == [0, 1, 2, 3]
+
+
+def test_wrap_onto_rewritten_descriptor_runs_on():
+    descs = [(BUF + 0x1000 * i, 128) for i in range(4)]
+    m = setup(log2=2, descs=descs)
+    for i in range(4):
+        m.packet(0, RawPacket(payload(50, i), ts=i))
+    m.desc_write(0, 4, BUF + 0x8000, 128)
+    m.reg_write(0, "TAIL", 5)
+    m.packet(0, RawPacket(payload(60, 4), ts=4))
+    assert m.state(0) == State.RUNNING and m.head(0) == 5
+    assert image_at(m, RING, 16) == rec(4, 60)
+    assert image_at(m, BUF + 0x8000, 60) == payload(60, 4)
+
+
+def test_unaligned_start_4_bytes_below_4k_boundary():
+    m = setup(descs=((0x20FFC, 64),))
+    data = payload(20)
+    m.packet(0, RawPacket(data, ts=7))
+    assert image_at(m, 0x20FFC, 20) == data
+    assert 0x20FFB not in m.expected_bytes() and 0x21010 not in m.expected_bytes()
+    assert covered(m.allowed_ranges(), 0x20FFC, 0x20FFC + 64)
+    assert not covered(m.allowed_ranges(), 0x20FF8, 0x20FFC)
+
+
+@pytest.mark.parametrize("addr,length,cause", [
+    (BUF + 2, 64, Cause.DESC_ALIGN),
+    (BUF, 66, Cause.DESC_ALIGN),
+    (BUF, 0, Cause.DESC_ZERO_LEN),
+    ((1 << 40) - 64, 128, Cause.DESC_RANGE),
+])
+def test_rejected_descriptor_halts_at_head(addr, length, cause):
+    m = setup(descs=((BUF, 256), (addr, length)))
+    assert m.state(0) == State.RUNNING
+    m.packet(0, RawPacket(payload(30), ts=1))
+    assert m.state(0) == State.HALTED and m.cause(0) == cause and m.err_index(0) == 1
+    assert m.head(0) == 1 and len(m.records(0)) == 1
+
+
+def test_descriptor_range_on_32_bit_config():
+    m = setup(cfg="min", descs=(((1 << 32) - 16, 32),))
+    assert m.state(0) == State.HALTED and m.cause(0) == Cause.DESC_RANGE
+
+
+def test_unowned_descriptor_at_head_halts_at_once():
+    m = FdmModel(CFGS["main"])
+    m.reg_write(0, "RING_BASE_LO", RING)
+    m.desc_write(0, 0, BUF, 64, own=False)
+    m.reg_write(0, "TAIL", 1)
+    m.reg_write(0, "CTRL", CTRL_ENABLE)
+    assert m.state(0) == State.HALTED and m.cause(0) == Cause.DESC_UNOWNED
+    assert m.err_index(0) == 0
+
+
+def test_descriptor_read_error_is_poison_in_order():
+    descs = [(BUF + 0x1000 * i, 128) for i in range(4)]
+    m = FdmModel(CFGS["main"])
+    m.error_range(RING + 32, RING + 48, "DECERR", kind="read")
+    m.reg_write(0, "RING_BASE_LO", RING)
+    m.reg_write(0, "RING_LOG2", 2)
+    for i, (a, n) in enumerate(descs):
+        m.desc_write(0, i, a, n)
+    m.reg_write(0, "TAIL", 4)
+    m.reg_write(0, "CTRL", CTRL_ENABLE)
+    m.packet(0, RawPacket(payload(40), ts=1))
+    assert m.state(0) == State.RUNNING  # the poison is at index 2, HEAD is 1
+    m.packet(0, RawPacket(payload(40), ts=2))
+    assert m.state(0) == State.HALTED and m.cause(0) == Cause.RD_DECERR
+    assert m.err_index(0) == 2 and m.head(0) == 2
+    m.packet(0, RawPacket(payload(40), ts=3))
+    assert m.counters(0)["DROP_NODESC"] == 1 and len(m.records(0)) == 2
+
+
+def test_data_error_halts_and_later_packets_are_uncertain():
+    descs = [(BUF + 0x1000 * i, 1024) for i in range(4)]
+    m = FdmModel(CFGS["main"])
+    m.error_range(BUF + 0x2000 + 256, BUF + 0x2000 + 272, "DECERR")  # middle burst of packet 2
+    m.reg_write(0, "RING_BASE_LO", RING)
+    m.reg_write(0, "RING_LOG2", 3)
+    for i, (a, n) in enumerate(descs):
+        m.desc_write(0, i, a, n)
+    m.reg_write(0, "TAIL", 4)
+    m.reg_write(0, "CTRL", CTRL_ENABLE)
+    for i in range(4):
+        m.packet(0, RawPacket(payload(1000, i), ts=i))
+    assert m.state(0) == State.HALTED and m.cause(0) == Cause.DATA_DECERR
+    assert m.err_index(0) == 2 and m.head(0) == 2
+    assert [r["index"] for r in m.records(0)] == [0, 1]
+    assert m.maybe_records(0) == []  # no record after a data error
+    unknown = m.unknown_ranges()
+    assert covered(unknown, BUF + 0x2000, BUF + 0x2000 + 1000)
+    assert covered(unknown, BUF + 0x3000, BUF + 0x3000 + 1000)
+    assert image_at(m, RING + 32, 16) == FdmModel.desc_bytes(BUF + 0x2000, 1024)  # no record
+    assert m.counter_bounds(0)["DROP_NODESC"] == (0, 1)
+
+
+def test_record_error_freezes_head():
+    descs = [(BUF + 0x1000 * i, 256) for i in range(3)]
+    m = FdmModel(CFGS["main"])
+    m.error_range(RING + 16, RING + 32, "SLVERR")  # slot 1
+    m.reg_write(0, "RING_BASE_LO", RING)
+    m.reg_write(0, "RING_LOG2", 2)
+    for i, (a, n) in enumerate(descs):
+        m.desc_write(0, i, a, n)
+    m.reg_write(0, "TAIL", 3)
+    m.reg_write(0, "CTRL", CTRL_ENABLE)
+    for i in range(3):
+        m.packet(0, RawPacket(payload(100, i), ts=i))
+    assert m.cause(0) == Cause.REC_SLVERR and m.err_index(0) == 1 and m.head(0) == 1
+    assert image_at(m, BUF + 0x1000, 100) == payload(100, 1)  # its data returned OKAY
+    assert covered(m.unknown_ranges(), RING + 16, RING + 48)  # slot 1, and 2 (maybe record)
+    assert covered(m.unknown_ranges(), BUF + 0x2000, BUF + 0x2000 + 100)
+    assert [r["index"] for r in m.maybe_records(0)] == [2]
+
+
+def test_stall_policy_waits_for_descriptor():
+    m = FdmModel(CFGS["main"])
+    m.reg_write(0, "RING_BASE_LO", RING)
+    m.reg_write(0, "CTRL", CTRL_ENABLE | CTRL_STALL)
+    m.packet(0, RawPacket(payload(80), ts=3))
+    assert m.pending(0) == 1 and m.counters(0)["DROP_NODESC"] == 0
+    m.desc_write(0, 0, BUF, 256)
+    m.reg_write(0, "TAIL", 1)
+    assert m.pending(0) == 0 and m.records(0)[0]["ts"] == 3
+
+
+def test_drop_policy_when_disabled_or_paused():
+    m = setup()
+    m.reg_write(0, "CTRL", 0)
+    assert m.state(0) == State.PAUSED
+    m.packet(0, RawPacket(payload(80), proto=True, ts=3))
+    assert m.counters(0)["DROP_NODESC"] == 1 and m.counters(0)["PROTO"] == 1
+    m.reg_write(0, "CTRL", CTRL_ENABLE)
+    assert m.state(0) == State.RUNNING
+    m.packet(0, RawPacket(payload(80), ts=4))
+    assert m.records(0)[0]["ts"] == 4
+
+
+def test_flags_travel_to_record():
+    m = setup()
+    m.packet(0, RawPacket(payload(12), proto=True, keep=True, no_tlast=True, ts=11))
+    flags = Flag.PROTO | Flag.KEEP | Flag.NO_TLAST
+    assert m.records(0)[0]["flags"] == flags
+    assert image_at(m, RING, 16) == rec(11, 12, flags)
+    assert m.counters(0) == {"PROTO": 1, "KEEP": 1, "TRUNC": 0, "NO_TLAST": 1,
+                             "DROP_NODESC": 0, "DROP_RUNT": 0}
+
+
+def test_ring_overrun():
+    m = setup(descs=((BUF, 256),))
+    m.packet(0, RawPacket(payload(20), ts=1))
+    m.settle(0)
+    for i in range(1, 6):
+        m.desc_write(0, i, BUF + 0x1000 * i, 256)
+    m.reg_write(0, "TAIL", 6)  # TAIL - HEAD = 5 > 4
+    assert m.state(0) == State.HALTED and m.cause(0) == Cause.RING_OVERRUN
+    assert m.records(0)[0]["index"] == 0  # settled before: stays certain
+
+
+def test_register_saturation_main():
+    m = FdmModel(CFGS["main"])
+    assert m.reg_write(0, "MAX_BURST", 5) == (False, 16)
+    assert m.reg_write(0, "MAX_BURST", 100) == (False, 96)
+    assert m.reg_write(0, "MAX_BURST", 100000) == (False, 2048)
+    assert m.reg_write(0, "RUNT_MIN", 0) == (False, 1)
+    assert m.reg_write(0, "RUNT_MIN", 99999) == (False, 4064)
+    assert m.reg_write(0, "RING_LOG2", 0) == (False, 1)
+    assert m.reg_write(0, "RING_LOG2", 16) == (False, 15)
+    assert m.reg_write(0, "CTRL", 0) == (False, 1 << 8)  # weight 0 saturates to 1
+    assert m.reg_write(0, "CTRL", 15 << 8 | CTRL_STALL) == (False, 15 << 8 | CTRL_STALL)
+
+
+def test_register_saturation_min():
+    m = FdmModel(CFGS["min"])
+    assert m.reg_write(1, "MAX_BURST", 4096) == (False, 512)
+    assert m.reg_write(1, "MAX_BURST", 4) == (False, 8)
+    assert m.reg_write(1, "RUNT_MIN", 5000) == (False, 1008)
+
+
+def test_err_rules_and_soft_reset():
+    m = setup(descs=((BUF, 256), (BUF + 0x1000, 256)))
+    assert m.reg_write(0, "RING_BASE_LO", 0x2000)[0] is True
+    assert m.reg_write(0, "RING_LOG2", 3)[0] is True
+    m.reg_write(0, "CTRL", 0)  # PAUSED: ring registers still refused
+    assert m.state(0) == State.PAUSED and m.reg_write(0, "RING_BASE_HI", 1)[0] is True
+    m.reg_write(0, "CTRL", CTRL_ENABLE)
+    m.packet(0, RawPacket(payload(40), ts=1))
+    m.settle(0)
+    err, readback = m.reg_write(0, "CTRL", CTRL_SOFT_RESET)
+    assert not err and readback & CTRL_SOFT_RESET and m.state(0) == State.DRAINING
+    assert m.reg_write(0, "TAIL", 1)[0] is True
+    assert m.reg_write(0, "CTRL", CTRL_ENABLE)[0] is True
+    m.reset_done(0)
+    assert m.state(0) == State.DISABLED and m.head(0) == 0
+    assert m.reg_read(0, "TAIL") == 0 and m.reg_read(0, "CTRL") & CTRL_SOFT_RESET == 0
+    assert m.reg_write(0, "RING_BASE_LO", 0x2000) == (False, 0x2000)
+    assert m.records(0)[0]["index"] == 0  # settled before the reset: certain
+
+
+def test_soft_reset_under_traffic_makes_inflight_uncertain():
+    m = setup(descs=((BUF, 256), (BUF + 0x1000, 256)))
+    m.packet(0, RawPacket(payload(40), ts=1))
+    m.soft_reset(0, mid_packet=True)
+    assert m.records(0) == [] and [r["index"] for r in m.maybe_records(0)] == [0]
+    assert covered(m.unknown_ranges(), BUF + 0x1000, BUF + 0x1100)  # fragment, next buffer
+    m.packet(0, RawPacket(payload(30), ts=2))  # the fragment's end: discarded
+    assert m.counter_bounds(0)["DROP_NODESC"] == (0, 1)
+    assert m.state(0) == State.DISABLED and "head" not in m.uncertain(0)
+
+
+def test_observe_head_keeps_completed_records_certain():
+    m = setup(descs=((BUF, 256), (BUF + 0x1000, 256), (BUF + 0x2000, 256)))
+    for i in range(3):
+        m.packet(0, RawPacket(payload(40, i), ts=i))
+    m.observe_head(0, 2)
+    m.soft_reset(0)
+    assert [r["index"] for r in m.records(0)] == [0, 1]
+    assert [r["index"] for r in m.maybe_records(0)] == [2]
+
+
+def test_index_wraps_modulo_2_16():
+    m = setup(log2=1, descs=((BUF, 64),))
+    for i in range(70000):
+        if i:
+            m.desc_write(0, i, BUF, 64)
+            m.reg_write(0, "TAIL", (i + 1) & 0xFFFF)
+        m.packet(0, RawPacket(b"\x01\x02\x03\x04", ts=i))
+    assert m.head(0) == 70000 & 0xFFFF and m.state(0) == State.RUNNING
+    assert m.records(0)[-1]["index"] == 69999 & 0xFFFF
+
+
+def test_runt_min_latched_at_first_beat():
+    m = setup(runt_min=16)
+    m.reg_write(0, "RUNT_MIN", 512)  # written after the packet's first beat
+    m.packet(0, RawPacket(payload(100), ts=1, runt_min=16))
+    assert m.counters(0)["DROP_RUNT"] == 0 and m.records(0)[0]["bytes"] == 100
+
+
+def test_compare_reports_mismatching_bytes():
+    m = setup()
+    m.packet(0, RawPacket(payload(8), ts=1))
+    memory = dict(m.expected_bytes())
+    memory[BUF + 3] ^= 0xFF
+
+    def read(addr, n):
+        return bytes(memory.get(a, 0) for a in range(addr, addr + n))
+
+    assert m.compare(read) == [(BUF + 3, payload(8)[3], payload(8)[3] ^ 0xFF)]
+
+
+def test_counters_on_robot_min_second_channel():
+    m = FdmModel(CFGS["min"])
+    m.reg_write(1, "RING_BASE_LO", RING)
+    m.desc_write(1, 0, 0x20FFC, 64)  # 4 bytes below a 4 KiB boundary, 64-bit beats
+    m.reg_write(1, "TAIL", 1)
+    m.reg_write(1, "CTRL", CTRL_ENABLE)
+    m.packet(1, RawPacket(payload(70), no_tlast=True, ts=3))
+    assert m.records(1) == [{"index": 0, "ts": 3, "bytes": 64,
+                             "flags": Flag.TRUNC | Flag.NO_TLAST}]
+    assert m.counters(1)["TRUNC"] == 1 and m.counters(1)["NO_TLAST"] == 1
+    assert m.counters(0) == dict.fromkeys(m.counters(0), 0)
