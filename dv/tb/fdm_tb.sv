@@ -152,6 +152,11 @@ module fdm_tb
 
   localparam int unsigned NumCh = Cfg.NumCh;
 
+  // Flops start from random values; hold the RTL assertions off until the block reset
+  // has been applied and released once.
+  initial $assertoff;
+  always @(posedge aresetn) $asserton;
+
   logic [7:0]        ch_clk;
   logic [7:0]        ch_rstn;
   logic [7:0][31:0]  ch_tdata;

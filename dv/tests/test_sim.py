@@ -1,0 +1,89 @@
+"""Builds fdm_tb with Verilator once per configuration and runs each top-level cocotb module
+as one pytest item per (configuration, module). FDM_CFGS selects configurations."""
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+DV = ROOT / "dv"
+TESTS = DV / "tests"
+SIM_SEED = 7  # Verilator's random initial state
+
+# module: configurations it applies to
+MODULES = {
+    "top_single": ("main", "min"),
+    "top_multi": ("main", "min"),
+    "top_small": ("main", "min"),
+    "top_boundary": ("main", "min"),
+    "top_clocks": ("main", "min"),
+    "top_inflight": ("min",),
+    "top_bench": ("main", "min"),
+}
+
+BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+              "--x-assign", "unique", "--x-initial", "unique"]
+
+_built = {}
+
+
+def cfgs():
+    return os.environ.get("FDM_CFGS", "main min").split()
+
+
+def file_list():
+    """Sources and include folders from rtl/fdm.f (paths relative to the repository)."""
+    sources, includes = [], []
+    for line in (ROOT / "rtl" / "fdm.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("+incdir+"):
+            includes += [ROOT / p for p in line[len("+incdir+"):].split("+") if p]
+        else:
+            sources.append(ROOT / line)
+    return sources, includes
+
+
+def build(cfg):
+    if cfg not in _built:
+        _built[cfg] = None
+        sources, includes = file_list()
+        runner = get_runner("verilator")
+        runner.build(
+            sources=sources + [DV / "tb" / "fdm_tb.sv"],
+            includes=includes,
+            hdl_toplevel="fdm_tb",
+            defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},
+            build_args=BUILD_ARGS,
+            build_dir=ROOT / "build" / f"sim_{cfg}",
+            timescale=("1ns", "1ps"),
+        )
+        _built[cfg] = runner
+    assert _built[cfg] is not None, f"build of {cfg} failed earlier in this session"
+    return _built[cfg]
+
+
+CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES]
+
+
+@pytest.mark.parametrize("cfg,module", CASES, ids=[f"{c}-{m}" for c, m in CASES])
+def test_top(cfg, module):
+    if cfg not in cfgs():
+        pytest.skip(f"configuration {cfg} not selected by FDM_CFGS")
+    if cfg not in MODULES[module]:
+        pytest.skip(f"{module} applies to robot-{'/'.join(MODULES[module])} only")
+    runner = build(cfg)
+    for path in (str(DV), str(TESTS)):
+        if path not in sys.path:
+            sys.path.insert(0, path)
+    runner.test(
+        test_module=module,
+        hdl_toplevel="fdm_tb",
+        test_dir=ROOT / "build" / f"sim_{cfg}" / module,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
+        extra_env={"FDM_CFG": cfg},
+        timescale=("1ns", "1ps"),
+    )
