@@ -4,7 +4,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-verilator lint-slang test elab synth clean
 
 all: lint test elab
 
@@ -34,6 +34,10 @@ elab:
 	  grep -q "Number of cells\|cells" $(BUILD)/elab_$$top.txt || { echo "elab report missing for $$top"; exit 1; }; \
 	  echo "  $$top: no latch, loop, undriven or multiply driven net"; \
 	done
+
+# Synthesis and static timing of robot-main for ASAP7 (outside the per-landing CI).
+synth:
+	$(MAKE) -f syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,7 @@
 """Builds fdm_tb with Verilator once per configuration and runs each top-level cocotb module
 as one pytest item per (configuration, module). FDM_CFGS selects configurations."""
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -12,16 +13,17 @@ DV = ROOT / "dv"
 TESTS = DV / "tests"
 SIM_SEED = 7  # Verilator's random initial state
 
-# module: configurations it applies to
-MODULES = {
-    "top_single": ("main", "min"),
-    "top_multi": ("main", "min"),
-    "top_small": ("main", "min"),
-    "top_boundary": ("main", "min"),
-    "top_clocks": ("main", "min"),
-    "top_inflight": ("min",),
-    "top_bench": ("main", "min"),
-}
+def discover_modules():
+    """Every dv/tests/top_*.py module; a line `FDM_CONFIGS = ("min",)` limits its configurations."""
+    modules = {}
+    for path in sorted(TESTS.glob("top_*.py")):
+        match = re.search(r"^FDM_CONFIGS\s*=\s*\(([^)]*)\)", path.read_text(), re.M)
+        configs = tuple(re.findall(r"[\"'](\w+)[\"']", match.group(1))) if match else ("main", "min")
+        modules[path.stem] = configs
+    return modules
+
+
+MODULES = discover_modules()
 
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]

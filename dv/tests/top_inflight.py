@@ -4,6 +4,8 @@ import cocotb
 
 from fdm_env import FdmEnv, test_seed
 
+FDM_CONFIGS = ("min",)
+
 
 @cocotb.test()
 async def long_b_latency(dut):
