@@ -14,7 +14,7 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@for top in $(TOPS); do \
 	  echo "verilator -Wall $$top"; \
-	  verilator --lint-only -Wall -f $(RTL_F) --top-module $$top || exit 1; \
+	  verilator --lint-only -Wall rtl/fdm_lint.vlt -f $(RTL_F) --top-module $$top || exit 1; \
 	done
 
 lint-slang:

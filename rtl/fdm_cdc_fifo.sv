@@ -1,6 +1,8 @@
 // Dual-clock FIFO in flops with gray-coded pointers, for short queues between domains.
 // Each side has a synchronous clear that holds its own pointer at zero (soft reset).
-module fdm_cdc_fifo #(
+module fdm_cdc_fifo
+  import fdm_pkg::GrayBits, fdm_pkg::gray_from_bin, fdm_pkg::bin_from_gray;
+#(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 4,
     localparam int unsigned SlotBits = $clog2(Depth),
@@ -35,19 +37,6 @@ module fdm_cdc_fifo #(
   // Gray codes of a full FIFO differ from the read pointer in their two top bits.
   localparam ptr_t FullDiff = ptr_t'(3) << (PtrBits - 2);
 
-  function automatic ptr_t bin2gray(ptr_t bin);
-    return bin ^ (bin >> 1);
-  endfunction
-
-  function automatic ptr_t gray2bin(ptr_t gray);
-    ptr_t bin;
-    bin[PtrBits-1] = gray[PtrBits-1];
-    for (int i = PtrBits - 2; i >= 0; i--) begin
-      bin[i] = bin[i+1] ^ gray[i];
-    end
-    return bin;
-  endfunction
-
   logic [Width-1:0] mem_q                                             [Depth];
   ptr_t             wr_bin_q;
   ptr_t             wr_gray_q;
@@ -77,7 +66,7 @@ module fdm_cdc_fifo #(
 
   assign wr_full_o      = (wr_gray_q ^ wr_rd_gray) == FullDiff;
   assign wr_empty_o     = (wr_gray_q == wr_rd_gray);
-  assign wr_rd_bin      = gray2bin(wr_rd_gray);
+  assign wr_rd_bin      = ptr_t'(bin_from_gray(GrayBits'(wr_rd_gray)));
   assign wr_oldest_o    = mem_q[wr_rd_bin[SlotBits-1:0]];
   assign wr_peer_zero_o = (wr_rd_gray == '0);
 
@@ -93,7 +82,7 @@ module fdm_cdc_fifo #(
       wr_gray_q <= '0;
     end else if (do_push) begin
       wr_bin_q  <= wr_bin_inc;
-      wr_gray_q <= bin2gray(wr_bin_inc);
+      wr_gray_q <= ptr_t'(gray_from_bin(GrayBits'(wr_bin_inc)));
     end
   end
 
@@ -130,7 +119,7 @@ module fdm_cdc_fifo #(
       rd_gray_q <= '0;
     end else if (do_pop) begin
       rd_bin_q  <= rd_bin_inc;
-      rd_gray_q <= bin2gray(rd_bin_inc);
+      rd_gray_q <= ptr_t'(gray_from_bin(GrayBits'(rd_bin_inc)));
     end
   end
 
@@ -155,9 +144,13 @@ module fdm_cdc_fifo #(
       rd_gray_q ^ $past(rd_gray_q)
   ));
   a_wr_gray_code :
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni) wr_gray_q == bin2gray(wr_bin_q));
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni) wr_gray_q == ptr_t'(gray_from_bin(
+      GrayBits'(wr_bin_q)
+  )));
   a_rd_gray_code :
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni) rd_gray_q == bin2gray(rd_bin_q));
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni) rd_gray_q == ptr_t'(gray_from_bin(
+      GrayBits'(rd_bin_q)
+  )));
 `endif
 
 endmodule

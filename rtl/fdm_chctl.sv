@@ -55,6 +55,10 @@ module fdm_chctl
   logic                      sr_seen_d;
   logic                      sr_echo_q;
   logic                      sr_echo_d;
+  logic                      rst_done_q;  // toggles at the end of every soft reset
+  logic                      rst_done_d;
+  logic                      need_low_q;  // enable must be seen low before a restart
+  logic                      need_low_d;
   logic       [WaitBits-1:0] wait_q;
   logic       [WaitBits-1:0] wait_d;
   logic                      flush_q;
@@ -136,6 +140,8 @@ module fdm_chctl
     err_idx_d = err_idx_q;
     sr_seen_d = sr_seen_q;
     sr_echo_d = sr_echo_q;
+    rst_done_d = rst_done_q;
+    need_low_d = need_low_q && enable_i;
     wait_d    = wait_q;
     flush_d   = flush_q;
 
@@ -154,7 +160,9 @@ module fdm_chctl
         end else begin
           unique case (state_q)
             StDisabled: begin
-              if (enable_i) begin
+              // After a reset the control domain may still hold the old enable and TAIL
+              // (resets it did not request); wait until it has cleared them.
+              if (enable_i && !need_low_q) begin
                 state_d   = StRunning;
                 cause_d   = CauseNone;
                 err_idx_d = '0;
@@ -176,9 +184,11 @@ module fdm_chctl
         if (sr_new) sr_seen_d = sr_req_i;  // taken now, echoed at the end
         if (flush_q) begin
           if (flush_done_i) begin
-            flush_d   = 1'b0;
-            state_d   = StDisabled;
+            flush_d = 1'b0;
+            state_d = StDisabled;
             sr_echo_d = sr_seen_d;
+            rst_done_d = !rst_done_q;
+            need_low_d = 1'b1;
           end
         end else if (wait_q != WaitBits'(DrainWait)) begin
           wait_d = wait_q + 1'b1;
@@ -197,6 +207,8 @@ module fdm_chctl
       err_idx_q      <= '0;
       sr_seen_q      <= 1'b0;
       sr_echo_q      <= 1'b0;
+      rst_done_q     <= 1'b0;
+      need_low_q     <= 1'b0;
       wait_q         <= '0;
       flush_q        <= 1'b0;
       run_q          <= 1'b0;
@@ -211,6 +223,8 @@ module fdm_chctl
       err_idx_q      <= err_idx_d;
       sr_seen_q      <= sr_seen_d;
       sr_echo_q      <= sr_echo_d;
+      rst_done_q     <= rst_done_d;
+      need_low_q     <= need_low_d;
       wait_q         <= wait_d;
       flush_q        <= flush_d;
       run_q          <= (state_d == StRunning);
@@ -253,6 +267,7 @@ module fdm_chctl
     sts_o.err_index = err_idx_q;
     sts_o.head      = head_q;
     sts_o.sr_echo   = sr_echo_q;
+    sts_o.rst_done  = rst_done_q;
   end
 
 `ifndef SYNTHESIS

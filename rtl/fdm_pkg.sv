@@ -18,25 +18,25 @@ package fdm_pkg;
   } fdm_cfg_t;
 
   localparam fdm_cfg_t CfgMain = '{
-    NumCh:      8,
-    DataBits:   128,
-    AddrBits:   40,
-    FifoBytes:  4096,
-    WrSlots:    16,
-    CplReserve: 2,
-    Prefetch:   4,
-    IdBits:     3
+      NumCh: 8,
+      DataBits: 128,
+      AddrBits: 40,
+      FifoBytes: 4096,
+      WrSlots: 16,
+      CplReserve: 2,
+      Prefetch: 4,
+      IdBits: 3
   };
 
   localparam fdm_cfg_t CfgMin = '{
-    NumCh:      2,
-    DataBits:   64,
-    AddrBits:   32,
-    FifoBytes:  1024,
-    WrSlots:    4,
-    CplReserve: 1,
-    Prefetch:   4,
-    IdBits:     1
+      NumCh: 2,
+      DataBits: 64,
+      AddrBits: 32,
+      FifoBytes: 1024,
+      WrSlots: 4,
+      CplReserve: 1,
+      Prefetch: 4,
+      IdBits: 1
   };
 
   // Units derive their sizes from Cfg as localparams:
@@ -45,8 +45,7 @@ package fdm_pkg;
 
   // Register clamp limits (also reported in CAPS1).
   // MAX_BURST: [one beat, min(4 KiB, 256 beats, FIFO / 2)] bytes.
-  function automatic int unsigned max_burst_limit(int unsigned data_bits,
-                                                  int unsigned fifo_bytes);
+  function automatic int unsigned max_burst_limit(int unsigned data_bits, int unsigned fifo_bytes);
     int unsigned lim;
     lim = 4096;
     if (256 * (data_bits / 8) < lim) lim = 256 * (data_bits / 8);
@@ -55,9 +54,25 @@ package fdm_pkg;
   endfunction
 
   // RUNT_MIN: [1, FIFO bytes - 2 rows].
-  function automatic int unsigned runt_min_limit(int unsigned data_bits,
-                                                 int unsigned fifo_bytes);
+  function automatic int unsigned runt_min_limit(int unsigned data_bits, int unsigned fifo_bytes);
     return fifo_bytes - 2 * (data_bits / 8);
+  endfunction
+
+  // Gray code of crossing pointers, up to GrayBits wide; narrower pointers are
+  // zero-extended, which leaves their low bits' code unchanged.
+  localparam int unsigned GrayBits = 16;
+
+  function automatic logic [GrayBits-1:0] gray_from_bin(logic [GrayBits-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [GrayBits-1:0] bin_from_gray(logic [GrayBits-1:0] gray);
+    logic [GrayBits-1:0] bin;
+    bin[GrayBits-1] = gray[GrayBits-1];
+    for (int i = GrayBits - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -66,26 +81,26 @@ package fdm_pkg;
   `FDM_AXI_TYPEDEF(main, 3, 40, 128)
   `FDM_AXI_TYPEDEF(min, 1, 32, 64)
 
-  localparam logic [1:0] AxiRespOkay   = 2'b00;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespExokay = 2'b01;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
-  localparam logic [1:0] AxiBurstIncr  = 2'b01;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
 
   // ---------------------------------------------------------------------------
   // Fixed field widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned TsBits    = 64;  // time stamp
-  localparam int unsigned LenBits   = 32;  // descriptor length, packet bytes
-  localparam int unsigned IdxBits   = 16;  // ring indices run modulo 2^16
-  localparam int unsigned BaseBits  = 64;  // RING_BASE_HI:LO as software sees it
-  localparam int unsigned CntBits   = 32;  // wrapping event counters
-  localparam int unsigned GapBits   = 16;  // IDLE_GAP, stream cycles
-  localparam int unsigned RuntBits  = 16;  // RUNT_MIN, bytes
-  localparam int unsigned BeatsBits = 9;   // burst length in beats, 1..256
+  localparam int unsigned TsBits = 64;  // time stamp
+  localparam int unsigned LenBits = 32;  // descriptor length, packet bytes
+  localparam int unsigned IdxBits = 16;  // ring indices run modulo 2^16
+  localparam int unsigned BaseBits = 64;  // RING_BASE_HI:LO as software sees it
+  localparam int unsigned CntBits = 32;  // wrapping event counters
+  localparam int unsigned GapBits = 16;  // IDLE_GAP, stream cycles
+  localparam int unsigned RuntBits = 16;  // RUNT_MIN, bytes
+  localparam int unsigned BeatsBits = 9;  // burst length in beats, 1..256
   localparam int unsigned WeightBits = 4;  // WRR weight, 1..15
-  localparam int unsigned Log2Bits  = 4;   // RING_LOG2, 1..15
-  localparam int unsigned RecBits   = 128; // completion record
+  localparam int unsigned Log2Bits = 4;  // RING_LOG2, 1..15
+  localparam int unsigned RecBits = 128;  // completion record
   localparam int unsigned MaxRingLog2 = 15;
 
   // Ingress error flags; they travel with the packet to its completion record.
@@ -129,25 +144,26 @@ package fdm_pkg;
   // ---------------------------------------------------------------------------
   // Channel control, control domain -> core. Values are already saturated.
   typedef struct packed {
-    logic                     enable;
-    logic                     stall;      // 1: stall policy, 0: drop policy
-    logic                     sr_req;     // soft-reset request toggle
-    logic [WeightBits-1:0]    weight;
-    logic [BaseBits-1:0]      ring_base;  // only the low AddrBits are used
-    logic [Log2Bits-1:0]      ring_log2;
-    logic [IdxBits-1:0]       tail;
-    logic [RuntBits-1:0]      runt_min;
-    logic [GapBits-1:0]       idle_gap;   // 0: missing-TLAST check off
-    logic [BeatsBits-1:0]     max_beats;  // MAX_BURST in beats
+    logic                  enable;
+    logic                  stall;      // 1: stall policy, 0: drop policy
+    logic                  sr_req;     // soft-reset request toggle
+    logic [WeightBits-1:0] weight;
+    logic [BaseBits-1:0]   ring_base;  // only the low AddrBits are used
+    logic [Log2Bits-1:0]   ring_log2;
+    logic [IdxBits-1:0]    tail;
+    logic [RuntBits-1:0]   runt_min;
+    logic [GapBits-1:0]    idle_gap;   // 0: missing-TLAST check off
+    logic [BeatsBits-1:0]  max_beats;  // MAX_BURST in beats
   } fdm_ch_ctl_t;
 
   // Channel status, core -> control domain.
   typedef struct packed {
-    fdm_state_e               state;
-    fdm_cause_e               cause;
-    logic [IdxBits-1:0]       err_index;
-    logic [IdxBits-1:0]       head;
-    logic                     sr_echo;    // equals sr_req once that soft reset is done
+    fdm_state_e         state;
+    fdm_cause_e         cause;
+    logic [IdxBits-1:0] err_index;
+    logic [IdxBits-1:0] head;
+    logic               sr_echo;    // equals sr_req once that soft reset is done
+    logic               rst_done;   // toggles at the end of every soft reset, any source
   } fdm_ch_sts_t;
 
   // Block-wide status, core -> control domain (sticky until the block reset).
@@ -168,59 +184,59 @@ package fdm_pkg;
 
   // Completion record as it is written: bytes 0-7 time stamp, 8-11 bytes written,
   // 12-15 status word (bit 31 OWN = 0, bit 30 DONE = 1, bits 3:0 ingress flags).
-  localparam int unsigned DescOwnBit  = 31;
-  localparam int unsigned RecDoneBit  = 30;
+  localparam int unsigned DescOwnBit = 31;
+  localparam int unsigned RecDoneBit = 30;
 
   // ---------------------------------------------------------------------------
   // Register map (byte offsets; see include/fdm_regs.h)
   // ---------------------------------------------------------------------------
-  localparam int unsigned WbAddrBits   = 12;
-  localparam logic [31:0] FdmIdValue   = 32'h4644_4d41;  // "FDMA"
-  localparam logic [31:0] FdmVersion   = 32'h0001_0000;
+  localparam int unsigned WbAddrBits = 12;
+  localparam logic [31:0] FdmIdValue = 32'h4644_4d41;  // "FDMA"
+  localparam logic [31:0] FdmVersion = 32'h0001_0000;
 
-  localparam logic [11:0] RegId        = 12'h000;  // RO
-  localparam logic [11:0] RegVersion   = 12'h004;  // RO
-  localparam logic [11:0] RegCaps0     = 12'h008;  // RO channels, beat bytes, address bits, slots
-  localparam logic [11:0] RegCaps1     = 12'h00c;  // RO MAX_BURST limit, RUNT_MIN limit
+  localparam logic [11:0] RegId = 12'h000;  // RO
+  localparam logic [11:0] RegVersion = 12'h004;  // RO
+  localparam logic [11:0] RegCaps0 = 12'h008;  // RO channels, beat bytes, address bits, slots
+  localparam logic [11:0] RegCaps1 = 12'h00c;  // RO MAX_BURST limit, RUNT_MIN limit
   localparam logic [11:0] RegIrqStatus = 12'h010;  // W1C [i] completion, [16+i] error
   localparam logic [11:0] RegIrqEnable = 12'h014;  // RW
-  localparam logic [11:0] RegTimePre   = 12'h018;  // RW wb_clk cycles per tick, minus one
-  localparam logic [11:0] RegGlbErr    = 12'h01c;  // RO [0] unexpected B, [1] unexpected R
+  localparam logic [11:0] RegTimePre = 12'h018;  // RW wb_clk cycles per tick, minus one
+  localparam logic [11:0] RegGlbErr = 12'h01c;  // RO [0] unexpected B, [1] unexpected R
 
-  localparam logic [11:0] ChBase       = 12'h100;
-  localparam logic [11:0] ChStride     = 12'h080;
+  localparam logic [11:0] ChBase = 12'h100;
+  localparam logic [11:0] ChStride = 12'h080;
 
-  localparam logic [6:0] ChCtrl        = 7'h00;  // RW [0] enable [1] stall [2] soft reset [11:8] weight
-  localparam logic [6:0] ChStatus      = 7'h04;  // RO [2:0] state [11:8] cause
-  localparam logic [6:0] ChErrIndex    = 7'h08;  // RO
-  localparam logic [6:0] ChRingBaseLo  = 7'h0c;  // RW while DISABLED, 16-byte aligned
-  localparam logic [6:0] ChRingBaseHi  = 7'h10;  // RW while DISABLED
-  localparam logic [6:0] ChRingLog2    = 7'h14;  // RW while DISABLED, 1..15
-  localparam logic [6:0] ChTail        = 7'h18;  // RW
-  localparam logic [6:0] ChHead        = 7'h1c;  // RO
-  localparam logic [6:0] ChRuntMin     = 7'h20;  // RW bytes, saturating
-  localparam logic [6:0] ChIdleGap     = 7'h24;  // RW stream cycles, 0 = off
-  localparam logic [6:0] ChMaxBurst    = 7'h28;  // RW bytes, saturating
-  localparam logic [6:0] ChIrqCount    = 7'h2c;  // RW completions, 0 = off
-  localparam logic [6:0] ChIrqTime     = 7'h30;  // RW ticks, 0 = off
-  localparam logic [6:0] ChCntProto    = 7'h34;  // RO counters, wrapping
-  localparam logic [6:0] ChCntKeep     = 7'h38;
-  localparam logic [6:0] ChCntTrunc    = 7'h3c;
-  localparam logic [6:0] ChCntNoTlast  = 7'h40;
+  localparam logic [6:0] ChCtrl = 7'h00;  // RW [0] enable [1] stall [2] soft reset [11:8] weight
+  localparam logic [6:0] ChStatus = 7'h04;  // RO [2:0] state [11:8] cause
+  localparam logic [6:0] ChErrIndex = 7'h08;  // RO
+  localparam logic [6:0] ChRingBaseLo = 7'h0c;  // RW while DISABLED, 16-byte aligned
+  localparam logic [6:0] ChRingBaseHi = 7'h10;  // RW while DISABLED
+  localparam logic [6:0] ChRingLog2 = 7'h14;  // RW while DISABLED, 1..15
+  localparam logic [6:0] ChTail = 7'h18;  // RW
+  localparam logic [6:0] ChHead = 7'h1c;  // RO
+  localparam logic [6:0] ChRuntMin = 7'h20;  // RW bytes, saturating
+  localparam logic [6:0] ChIdleGap = 7'h24;  // RW stream cycles, 0 = off
+  localparam logic [6:0] ChMaxBurst = 7'h28;  // RW bytes, saturating
+  localparam logic [6:0] ChIrqCount = 7'h2c;  // RW completions, 0 = off
+  localparam logic [6:0] ChIrqTime = 7'h30;  // RW ticks, 0 = off
+  localparam logic [6:0] ChCntProto = 7'h34;  // RO counters, wrapping
+  localparam logic [6:0] ChCntKeep = 7'h38;
+  localparam logic [6:0] ChCntTrunc = 7'h3c;
+  localparam logic [6:0] ChCntNoTlast = 7'h40;
   localparam logic [6:0] ChCntDropNodesc = 7'h44;
   localparam logic [6:0] ChCntDropRunt = 7'h48;
 
   // CTRL fields
   localparam int unsigned CtrlEnableBit = 0;
-  localparam int unsigned CtrlStallBit  = 1;
-  localparam int unsigned CtrlSrBit     = 2;
+  localparam int unsigned CtrlStallBit = 1;
+  localparam int unsigned CtrlSrBit = 2;
   localparam int unsigned CtrlWeightLsb = 8;
 
   // Reset values
   localparam int unsigned DefMaxBurstBytes = 256;
-  localparam int unsigned DefWeight        = 1;
-  localparam int unsigned DefRuntMin       = 1;
-  localparam int unsigned DefIdleGap       = 0;
-  localparam int unsigned DefRingLog2      = 1;
+  localparam int unsigned DefWeight = 1;
+  localparam int unsigned DefRuntMin = 1;
+  localparam int unsigned DefIdleGap = 0;
+  localparam int unsigned DefRingLog2 = 1;
 
 endpackage

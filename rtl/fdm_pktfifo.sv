@@ -96,19 +96,6 @@ module fdm_pktfifo
       idle_gap: GapBits'(DefIdleGap)
   };
 
-  function automatic ptr_t bin2gray(ptr_t bin);
-    return bin ^ (bin >> 1);
-  endfunction
-
-  function automatic ptr_t gray2bin(ptr_t gray);
-    ptr_t bin;
-    bin[PtrBits-1] = gray[PtrBits-1];
-    for (int i = PtrBits - 2; i >= 0; i--) begin
-      bin[i] = bin[i+1] ^ gray[i];
-    end
-    return bin;
-  endfunction
-
   // Crossing registers, named by source domain.
   ptr_t    s_pub_gray_q;  // stream -> core
   ptr_t    a_free_gray_q;  // core -> stream
@@ -192,7 +179,7 @@ module fdm_pktfifo
     if (!s_blk_rst_ni) begin
       s_free_q <= '0;
     end else begin
-      s_free_q <= gray2bin(s_free_gray);
+      s_free_q <= ptr_t'(bin_from_gray(GrayBits'(s_free_gray)));
     end
   end
 
@@ -343,7 +330,7 @@ module fdm_pktfifo
       s_pub_gray_q <= '0;
     end else if (pub_step) begin
       s_pub_q      <= s_pub_inc;
-      s_pub_gray_q <= bin2gray(s_pub_inc);
+      s_pub_gray_q <= ptr_t'(gray_from_bin(GrayBits'(s_pub_inc)));
     end
   end
 
@@ -504,7 +491,7 @@ module fdm_pktfifo
       a_free_gray_q <= '0;
     end else if (free_en_i && !flush_req_i) begin
       a_free_q      <= a_free_inc;
-      a_free_gray_q <= bin2gray(a_free_inc);
+      a_free_gray_q <= ptr_t'(gray_from_bin(GrayBits'(a_free_inc)));
     end
   end
 
@@ -529,7 +516,7 @@ module fdm_pktfifo
     end else if (flush_req_i) begin
       a_pub_q <= '0;
     end else begin
-      a_pub_q <= gray2bin(s_pub_sync);
+      a_pub_q <= ptr_t'(bin_from_gray(GrayBits'(s_pub_sync)));
     end
   end
 
@@ -570,7 +557,9 @@ module fdm_pktfifo
   a_pub_gray_step :
   assert property (disable iff (!s_blk_rst_ni) !s_flush_q |=> s_pub_one_step);
   a_pub_gray_code :
-  assert property (disable iff (!s_blk_rst_ni) s_pub_gray_q == bin2gray(s_pub_q));
+  assert property (disable iff (!s_blk_rst_ni) s_pub_gray_q == ptr_t'(gray_from_bin(
+      GrayBits'(s_pub_q)
+  )));
   a_commit_le_wr :
   assert property (disable iff (!s_blk_rst_ni) s_wr_lead <= ptr_t'(Rows));
   a_pub_le_commit :
@@ -657,7 +646,9 @@ module fdm_pktfifo
   a_free_gray_step :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !a_clr |=> a_free_one_step);
   a_free_gray_code :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) a_free_gray_q == bin2gray(a_free_q));
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) a_free_gray_q == ptr_t'(gray_from_bin(
+      GrayBits'(a_free_q)
+  )));
   a_free_published :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     free_en_i && !flush_req_i |-> a_free_q != a_pub_q);

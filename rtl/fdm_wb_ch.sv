@@ -87,6 +87,8 @@ module fdm_wb_ch
   logic                           sr_differs;
   logic                           sr_pending;
   logic                           sr_echo;
+  logic                           rst_seen_q;  // last rst_done toggle acted on
+  logic                           rst_done;  // a soft reset finished, whatever started it
   logic        [            31:0] merged;
   logic                           wr;
   logic                           sr_request;
@@ -97,6 +99,9 @@ module fdm_wb_ch
   assign sr_differs = (sr_req_q != sts.sr_echo);
   assign sr_pending = sr_differs || sr_wait_q;
   assign sr_echo    = sr_wait_q && !sr_differs;
+  // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
+  // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
+  assign rst_done   = sts_valid_q && (sts.rst_done != rst_seen_q);
 
   assign ring_base_full = BaseBits'({ring_base_q, RingAlignBits'(0)});
 
@@ -139,9 +144,6 @@ module fdm_wb_ch
 
     if (we_i) begin
       unique case (off_i)
-        ChStatus, ChErrIndex, ChHead, ChCntProto, ChCntKeep, ChCntTrunc, ChCntNoTlast,
-        ChCntDropNodesc, ChCntDropRunt:
-        err_o = 1'b1;
         // Ring registers only while DISABLED: records in flight use the latched ring.
         ChRingBaseLo, ChRingBaseHi, ChRingLog2: err_o = !disabled_q;
         ChCtrl: err_o = merged[CtrlEnableBit] && sr_pending;
@@ -165,6 +167,7 @@ module fdm_wb_ch
       stall_q     <= CtlRst.stall;
       sr_req_q    <= CtlRst.sr_req;
       sr_wait_q   <= 1'b0;
+      rst_seen_q  <= 1'b0;
       weight_q    <= CtlRst.weight;
       disabled_q  <= 1'b1;
       ring_base_q <= '0;
@@ -177,6 +180,7 @@ module fdm_wb_ch
       irq_time_q  <= '0;
     end else begin
       sr_wait_q <= sr_differs;
+      if (rst_done) rst_seen_q <= sts.rst_done;
 
       if (wr) begin
         unique case (off_i)
@@ -223,7 +227,7 @@ module fdm_wb_ch
       end
 
       // Soft reset done: HEAD is 0 in the core, so TAIL restarts at 0 too.
-      if (sr_echo) begin
+      if (sr_echo || rst_done) begin
         enable_q   <= 1'b0;
         tail_q     <= '0;
         disabled_q <= 1'b1;
@@ -233,6 +237,7 @@ module fdm_wb_ch
       if (!core_up_i) begin
         enable_q   <= 1'b0;
         sr_req_q   <= 1'b0;
+        rst_seen_q <= 1'b0;
         tail_q     <= '0;
         disabled_q <= 1'b1;
       end
@@ -323,7 +328,7 @@ module fdm_wb_ch
 
   // HEAD is 0 whenever the core shows DISABLED (power-up or after any soft reset,
   // including those the core starts itself), so those snapshots re-baseline too.
-  assign rebase = !sts_valid_q || !core_up_i || sr_echo || (sts.state == StDisabled);
+  assign rebase = !sts_valid_q || !core_up_i || sr_echo || rst_done || (sts.state == StDisabled);
 
   fdm_wb_irq u_irq (
       .clk_i      (wb_clk_i),
