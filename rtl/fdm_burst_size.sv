@@ -1,0 +1,349 @@
+// Burst engine, one channel: buffer cursor, rows granted, next-burst sizing and the
+// HALTED discard. The request is two registered stages behind the state it sizes.
+module fdm_burst_size
+  import fdm_pkg::*;
+#(
+    parameter fdm_cfg_t Cfg = CfgMain,
+    localparam int unsigned BeatBytes = Cfg.DataBits / 8,
+    localparam int unsigned OffBits = $clog2(BeatBytes),
+    localparam int unsigned RowBits = $clog2(Cfg.FifoBytes / BeatBytes),
+    localparam int unsigned PtrBits = RowBits + 1,
+    localparam int unsigned BeatAddrBits = Cfg.AddrBits - OffBits
+) (
+    input  logic                          aclk_i,
+    input  logic                          a_rst_ni,
+    // Channel control
+    input  fdm_state_e                    state_i,
+    input  logic                          flush_i,
+    input  logic       [   BeatsBits-1:0] max_beats_i,
+    // Head descriptor
+    input  logic                          hd_valid_i,
+    input  logic       [Cfg.AddrBits-1:0] hd_addr_i,
+    input  logic       [     LenBits-1:0] hd_len_i,
+    output logic                          hd_pop_o,
+    // Packet FIFO core side
+    input  logic       [     PtrBits-1:0] pub_ptr_i,
+    input  logic                          st_valid_i,
+    input  logic       [     PtrBits-1:0] st_end_i,
+    input  logic       [     LenBits-1:0] st_bytes_i,
+    output logic                          st_pop_o,
+    input  logic                          w_read_i,      // W pipeline read one of our rows
+    output logic                          free_en_o,
+    // Arbiter: request and the burst it would get
+    output logic                          req_o,
+    input  logic                          grant_i,
+    output logic       [BeatAddrBits-1:0] beat_addr_o,
+    output logic       [   BeatsBits-1:0] beats_o,
+    output logic       [     RowBits-1:0] row_o,
+    output logic       [   BeatBytes-1:0] strb_first_o,
+    output logic       [   BeatBytes-1:0] strb_last_o,
+    output logic                          last_o         // last burst of the packet
+);
+
+  localparam int unsigned PageBits = 12 - OffBits;  // beat index inside a 4 KiB page
+  localparam int unsigned PageBeats = 1 << PageBits;
+  localparam int unsigned Rows = 1 << RowBits;
+  localparam int unsigned AxiMaxBeats = 256;  // AWLEN is 8 bits
+  localparam int unsigned CandMaxPr = (PageBeats > Rows) ? PageBeats : Rows;
+  localparam int unsigned CandMax = (CandMaxPr > AxiMaxBeats) ? CandMaxPr : AxiMaxBeats;
+  localparam int unsigned CandBits = $clog2(CandMax + 1);
+  localparam int unsigned BufRowBits = LenBits + 1 - OffBits;
+
+  typedef logic [CandBits-1:0] cand_t;
+  localparam cand_t CandSat = '1;  // "no limit": above every real candidate
+
+  // Bytes at and above the start offset.
+  function automatic logic [BeatBytes-1:0] strb_from(logic [OffBits-1:0] off);
+    return {BeatBytes{1'b1}} << off;
+  endfunction
+
+  // Bytes below the end offset; 0 means the whole beat.
+  function automatic logic [BeatBytes-1:0] strb_below(logic [OffBits-1:0] end_off);
+    return (end_off == '0) ? '1 : ~({BeatBytes{1'b1}} << end_off);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Channel state
+  // ---------------------------------------------------------------------------
+  logic                    act_q;  // a buffer is loaded
+  logic                    first_q;  // next burst is the packet's first
+  logic [BeatAddrBits-1:0] cur_q;  // beat address of the next burst
+  logic [  BufRowBits-1:0] buf_left_q;  // buffer rows not yet granted
+  logic [     OffBits-1:0] off_q;  // start offset of the buffer and packet
+  logic [   BeatBytes-1:0] buf_strb_q;  // mask of the buffer's last beat
+  logic [     PtrBits-1:0] g_q;  // rows granted
+  logic [     PtrBits-1:0] fr_q;  // rows freed
+  logic [     PtrBits-1:0] pub_q;  // published rows, registered locally
+  logic                    hd_pop_q;
+  logic                    st_pop_q;
+  logic                    disc_free_q;
+
+  logic                    may_grant;
+  logic                    halted;
+  logic                    st_vis;
+  logic                    load;
+  logic                    disc_pop;
+  logic                    disc_step;
+  logic                    change;
+
+  assign may_grant = (state_i == StRunning) || (state_i == StPaused);
+  assign halted = (state_i == StHalted);
+  // A popped entry is gone from the cycle after the pulse; mask it for the pulse cycle.
+  assign st_vis = st_valid_i && !st_pop_q;
+  // The descriptor unit shows the next slot from the cycle after the pop at the earliest.
+  assign load = may_grant && !act_q && hd_valid_i && !hd_pop_q;
+  // HALTED: once W has read every granted row, drop published rows and status entries.
+  assign disc_pop = halted && st_vis && (g_q == st_end_i);
+  assign disc_step = halted && !disc_pop && (fr_q == g_q) && (pub_q != g_q);
+  // Anything that moves the sized state restarts the sizing pipeline.
+  assign change = grant_i || load || disc_step || flush_i;
+
+  assign free_en_o = w_read_i || disc_free_q;
+  assign hd_pop_o = hd_pop_q;
+  assign st_pop_o = st_pop_q;
+
+  // Buffer rows: ceil((off + len) / B).
+  logic [  OffBits:0] off_round;
+  logic [  LenBits:0] buf_end_bytes;
+  logic [OffBits-1:0] buf_end_off;
+
+  assign off_round = {1'b0, hd_addr_i[OffBits-1:0]} + (OffBits + 1)'(BeatBytes - 1);
+  assign buf_end_bytes = {1'b0, hd_len_i} + (LenBits + 1)'(off_round);
+  assign buf_end_off = hd_addr_i[OffBits-1:0] + hd_len_i[OffBits-1:0];
+
+  // Sizing outputs, registered in stage 2 below.
+  logic                 req_q;
+  logic [BeatsBits-1:0] n_q;
+  logic                 last_q;
+  logic                 buf_last_q;
+  logic [BeatBytes-1:0] strb_first_q;
+  logic [BeatBytes-1:0] strb_last_q;
+  logic [BeatBytes-1:0] data_strb_q;
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      act_q       <= 1'b0;
+      first_q     <= 1'b0;
+      g_q         <= '0;
+      fr_q        <= '0;
+      pub_q       <= '0;
+      hd_pop_q    <= 1'b0;
+      st_pop_q    <= 1'b0;
+      disc_free_q <= 1'b0;
+    end else if (flush_i) begin
+      act_q       <= 1'b0;
+      first_q     <= 1'b0;
+      g_q         <= '0;
+      fr_q        <= '0;
+      pub_q       <= '0;
+      hd_pop_q    <= 1'b0;
+      st_pop_q    <= 1'b0;
+      disc_free_q <= 1'b0;
+    end else begin
+      pub_q       <= pub_ptr_i;
+      hd_pop_q    <= 1'b0;
+      st_pop_q    <= disc_pop;
+      disc_free_q <= disc_step;
+      if (load) begin
+        act_q   <= 1'b1;
+        first_q <= 1'b1;
+      end
+      if (grant_i) begin
+        g_q     <= g_q + PtrBits'(n_q);
+        first_q <= 1'b0;
+        if (last_q) begin
+          act_q    <= 1'b0;
+          hd_pop_q <= 1'b1;
+          st_pop_q <= 1'b1;
+        end
+      end else if (disc_step) begin
+        g_q <= g_q + 1'b1;
+      end
+      if (free_en_o) fr_q <= fr_q + 1'b1;
+    end
+  end
+
+  // Cursor and buffer rows: the wide adds sit alone between registers.
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      cur_q      <= '0;
+      buf_left_q <= '0;
+      off_q      <= '0;
+      buf_strb_q <= '0;
+    end else if (load) begin
+      cur_q      <= hd_addr_i[Cfg.AddrBits-1:OffBits];
+      buf_left_q <= BufRowBits'(buf_end_bytes >> OffBits);
+      off_q      <= hd_addr_i[OffBits-1:0];
+      buf_strb_q <= strb_below(buf_end_off);
+    end else if (grant_i) begin
+      cur_q      <= cur_q + BeatAddrBits'(n_q);
+      buf_left_q <= buf_left_q - BufRowBits'(n_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: the four limits and the usable rows
+  // ---------------------------------------------------------------------------
+  logic  [PtrBits-1:0] avail;
+  logic  [PtrBits-1:0] avail_less1;
+  logic  [PtrBits-1:0] pkt_rows;
+  cand_t               max_c;
+  cand_t               page_c;
+  cand_t               buf_c;
+  cand_t               pkt_c;
+  cand_t               use_c;
+  logic                nz_c;
+
+  assign avail = pub_q - g_q;
+  assign avail_less1 = pub_q + ~g_q;
+  assign pkt_rows = st_end_i - g_q;
+
+  always_comb begin
+    if (max_beats_i == '0) max_c = cand_t'(1);
+    else if (max_beats_i > BeatsBits'(AxiMaxBeats)) max_c = cand_t'(AxiMaxBeats);
+    else max_c = cand_t'(max_beats_i);
+    page_c = cand_t'(PageBeats) - cand_t'(cur_q[PageBits-1:0]);
+    buf_c  = (buf_left_q > BufRowBits'(CandSat)) ? CandSat : cand_t'(buf_left_q);
+    pkt_c  = st_vis ? cand_t'(pkt_rows) : CandSat;
+    // Without the status only rows followed by another published row are full rows
+    // of this packet.
+    if (st_vis) use_c = cand_t'(avail);
+    else if (avail == '0) use_c = '0;
+    else use_c = cand_t'(avail_less1);
+    nz_c = (buf_left_q != '0) && (!st_vis || (pkt_rows != '0));
+  end
+
+  logic                  s1_valid_q;
+  logic                  s1_vis_q;
+  logic                  s1_nz_q;
+  cand_t                 s1_max_q;
+  cand_t                 s1_page_q;
+  cand_t                 s1_buf_q;
+  cand_t                 s1_pkt_q;
+  cand_t                 s1_use_q;
+  logic  [BeatBytes-1:0] s1_pkt_strb_q;
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= !change;
+  end
+
+  always_ff @(posedge aclk_i) begin
+    s1_vis_q      <= st_vis;
+    s1_nz_q       <= nz_c;
+    s1_max_q      <= max_c;
+    s1_page_q     <= page_c;
+    s1_buf_q      <= buf_c;
+    s1_pkt_q      <= pkt_c;
+    s1_use_q      <= use_c;
+    s1_pkt_strb_q <= strb_below(off_q + st_bytes_i[OffBits-1:0]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: n = min of the limits; requests when n fits the usable rows
+  // ---------------------------------------------------------------------------
+  cand_t min_page;
+  cand_t min_rows;
+  cand_t n_c;
+  logic  fits;
+  logic  pkt_last_c;
+  logic  buf_last_c;
+  logic  req_c;
+
+  always_comb begin
+    min_page = (s1_max_q < s1_page_q) ? s1_max_q : s1_page_q;
+    min_rows = (s1_buf_q < s1_pkt_q) ? s1_buf_q : s1_pkt_q;
+    n_c = (min_page < min_rows) ? min_page : min_rows;
+    // min(...) <= usable, as four compares side by side
+    fits = (s1_max_q <= s1_use_q) || (s1_page_q <= s1_use_q) || (s1_buf_q <= s1_use_q) ||
+        (s1_pkt_q <= s1_use_q);
+    pkt_last_c = s1_vis_q && (s1_pkt_q <= s1_max_q) && (s1_pkt_q <= s1_page_q) &&
+        (s1_pkt_q <= s1_buf_q);
+    buf_last_c = (s1_buf_q <= s1_max_q) && (s1_buf_q <= s1_page_q) && (s1_buf_q <= s1_pkt_q);
+    req_c = s1_valid_q && !change && act_q && s1_nz_q && fits;
+  end
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) req_q <= 1'b0;
+    else req_q <= req_c;
+  end
+
+  always_ff @(posedge aclk_i) begin
+    n_q          <= BeatsBits'(n_c);
+    last_q       <= pkt_last_c;
+    buf_last_q   <= buf_last_c;
+    // The packet starts at the buffer's start, so this mask also clamps the buffer start.
+    strb_first_q <= first_q ? strb_from(off_q) : '1;
+    data_strb_q  <= pkt_last_c ? s1_pkt_strb_q : '1;
+    // Second line of containment: clamp to the buffer's end as well.
+    strb_last_q  <= (pkt_last_c ? s1_pkt_strb_q : '1) & (buf_last_c ? buf_strb_q : '1);
+  end
+
+  assign req_o        = req_q && may_grant && !flush_i;
+  assign beat_addr_o  = cur_q;
+  assign beats_o      = n_q;
+  assign row_o        = g_q[RowBits-1:0];
+  assign strb_first_o = strb_first_q;
+  assign strb_last_o  = strb_last_q;
+  assign last_o       = last_q;
+
+`ifndef SYNTHESIS
+  // Shadow copies of the buffer bounds and the packet's first row, for checks only.
+  logic [   PtrBits-1:0] chk_start_q;
+  logic [Cfg.AddrBits:0] chk_lo_byte;
+  logic [Cfg.AddrBits:0] chk_hi_byte;  // one past the buffer
+  logic [   LenBits+1:0] chk_pkt_bytes;
+
+  assign chk_pkt_bytes = (LenBits + 2)'(off_q) + (LenBits + 2)'(st_bytes_i) +
+      (LenBits + 2)'(BeatBytes - 1);
+
+  always_ff @(posedge aclk_i) begin
+    if (load) begin
+      chk_lo_byte <= {1'b0, hd_addr_i};
+      chk_hi_byte <= {1'b0, hd_addr_i} + (Cfg.AddrBits + 1)'(hd_len_i);
+      chk_start_q <= g_q;
+    end
+  end
+
+  a_grant_req :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) grant_i |-> req_o);
+  a_g_le_pub :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni || flush_i)
+    (pub_ptr_i - g_q) <= PtrBits'(Rows));
+  a_fr_le_g :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni || flush_i)
+    (g_q - fr_q) <= PtrBits'(Rows));
+  a_free_once :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(w_read_i && disc_free_q));
+  a_n_nonzero :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i |-> n_q != '0 && n_q <= BeatsBits'(AxiMaxBeats));
+  // No burst crosses 4 KiB.
+  a_no_4k_cross :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i |-> (PageBits + 1)'(cur_q[PageBits-1:0]) + (PageBits + 1)'(n_q) <=
+        (PageBits + 1)'(PageBeats));
+  // Every burst lies inside its buffer, both ends (R10).
+  a_in_buffer :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i |-> cur_q >= BeatAddrBits'(chk_lo_byte >> OffBits) &&
+        {1'b0, cur_q + BeatAddrBits'(n_q), OffBits'(0)} <= chk_hi_byte + (Cfg.AddrBits + 1)'(BeatBytes - 1) &&
+        BufRowBits'(n_q) <= buf_left_q);
+  a_strb_in_buffer :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i |-> (data_strb_q & ~(buf_last_q ? buf_strb_q : '1)) == '0);
+  // The buffer never runs out before the packet does.
+  a_buf_end_pkt_end :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) grant_i && buf_last_q |-> last_q);
+  // The status end row matches its byte count: ceil((off + bytes) / B) rows.
+  a_pkt_end :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i && last_q |-> st_vis && g_q + PtrBits'(n_q) == st_end_i &&
+        st_end_i == chk_start_q + PtrBits'(chk_pkt_bytes >> OffBits));
+  a_n_fits :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) req_c |-> n_c <= cand_t'(AxiMaxBeats));
+  a_hd_pop_valid :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) grant_i |-> act_q && hd_valid_i);
+`endif
+
+endmodule
