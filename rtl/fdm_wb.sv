@@ -125,14 +125,7 @@ module fdm_wb
       RegGlbErr[GlbOffBits-1:0]:    glb_rdata = 32'(glb_sts);
       default:                      glb_err = 1'b1;
     endcase
-    if (wb_we_i) begin
-      unique case (wb_adr_i[GlbOffBits-1:0])
-        RegId[GlbOffBits-1:0], RegVersion[GlbOffBits-1:0], RegCaps0[GlbOffBits-1:0],
-        RegCaps1[GlbOffBits-1:0], RegGlbErr[GlbOffBits-1:0]:
-        glb_err = 1'b1;
-        default: ;
-      endcase
-    end
+    // Writes to read-only registers are ignored and acknowledged.
     glb_merged = (glb_rdata & ~wmask) | (wb_dat_i & wmask);
   end
 

@@ -1,0 +1,696 @@
+Fafnir-DMA block specification
+==============================
+
+The block as built in ``rtl/``. Signal-level contracts between the units are in
+:doc:`interfaces`; review findings R1..R19 are in :doc:`design_review`.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+--------
+
+Fafnir-DMA moves packets from N AXI4-Stream ports, each on its own clock, into
+memory buffers that software posts on one descriptor ring per channel, and writes
+a completion record back into the ring for every packet.
+
+* 32-bit AXI4-Stream slaves with TKEEP and TLAST; a 64-bit time stamp is sampled
+  at each packet's first beat.
+* Hardened ingress: protocol violations, bad TKEEP, runts, over-length packets and
+  missing TLAST are contained in the channel and reported with the packet.
+* A dual-clock packet FIFO per channel; AW issues only when the whole burst is in
+  the FIFO, so W never waits on a sensor.
+* Weighted round-robin over channels, bursts split at every 4 KiB boundary and at
+  a programmable maximum, unaligned starts and ends by WSTRB.
+* Write slots taken at the grant; one AXI ID per channel, so B returns in order
+  per channel.
+* A completion record only after every data write of the packet returned OKAY;
+  SLVERR or DECERR halts that channel alone.
+* Wishbone B4 pipelined control slave, interrupt coalescing by count and time.
+
+Bus rules are those of *AXI4, AXI4-Lite & AXI-Stream*, sections 5.1 (handshake),
+5.4 (bursts, IDs and ordering) and 5.5 (AXI4-Stream), and of *Wishbone B4*,
+pipelined mode; the ingress enforces them on its inputs.
+
+Block diagram
+~~~~~~~~~~~~~
+
+::
+
+               +-------------+ pk_* +-------------+ pub_ptr +-----------------+
+  s_axis[i] -->| fdm_ingress |----->| fdm_pktfifo |  st_*   |    fdm_burst    |------ AW, W ----> m_axi
+  s_ts[i] ---->| monitor     |<-tok-| packer, RAM |-------->| size x N, WRR,  |
+  tready <-----| skid, claim |      | status, tok |<-rd,free| slots, W pipe   |
+               +-------------+      +-------------+         +-----------------+
+                  |     ^             |         ^ tok_push     ^ hd_*   | tag_*  ^ rec_*
+                  |     +-------------+         |              |        v        |
+                  |  run, policy,             +-+--------------+---+  +----------+--+
+                  |  RUNT_MIN, IDLE_GAP,      |     fdm_desc       |  |   fdm_cpl   |<-- B
+                  |  flush                    | fetch, check,      |  |  chctl x N  |
+                  |               m_axi AR <--| slots x N          |  |  pkt info   |
+                  |               m_axi R  -->|                    |  +------+------+
+                  |                           +--------------------+         | sts
+                  |                                                          v
+                  |          ctl to the core units <==========hs=======> +--------+
+                  +-- counters =============================hs==========> | fdm_wb |---> irq
+                                                                         +--------+
+                                                                             ^ Wishbone B4
+
+fdm_ingress and the FIFO write half run on ``s_clk[i]``, fdm_wb on ``wb_clk``, the
+rest on ``aclk``. ``==hs==`` is a handshake bundle synchronizer; the FIFO crossings
+are under `Clock domains and crossings`_.
+
+Configurations
+~~~~~~~~~~~~~~
+
+One ``fdm_cfg_t`` in ``rtl/fdm_pkg.sv``; ``fdm_top`` defaults to robot-main,
+``fdm_top_min`` wraps robot-min with its AXI types.
+
+============================== ============================ ============================
+item                           robot-main (``CfgMain``)     robot-min (``CfgMin``)
+============================== ============================ ============================
+channels                       8                            2
+AXI data (FIFO row) width      128 bits                     64 bits
+AXI address width              40                           32
+AXI ID width (ID = channel)    3                            1
+packet FIFO per channel        4 KiB, 256 rows              1 KiB, 128 rows
+writes in flight               16                           4
+slots kept for records         2                            1
+descriptors prefetched         4 per channel                4 per channel
+descriptor read                1 beat                       2 beats
+completion record write        1 beat                       2 beats, low half first
+MAX_BURST limit                2048 bytes                   512 bytes
+RUNT_MIN limit                 4064 bytes                   1008 bytes
+MAX_BURST reset value          256 bytes = 16 beats         256 bytes = 32 beats
+packet FIFO RAM (per channel)  2 x 2 ``fakeregfile_128x64`` 1 ``fakeregfile_128x64``
+completion packet-info store   256 x 192 bits, 2 x 3 macros 16 x 128 bits in flops
+============================== ============================ ============================
+
+Limits follow ``max_burst_limit`` = min(4 KiB, 256 beats, FIFO / 2) and
+``runt_min_limit`` = FIFO bytes - 2 rows. RAMs map to macros only with
+``FDM_ASAP7_MACROS`` defined; simulation uses the wrapper's own model.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 10 48
+
+   * - unit
+     - modules
+     - domain
+     - job
+   * - ingress
+     - ``fdm_ingress``, ``fdm_skid``
+     - stream
+     - raw-bus monitor, registered skid on TREADY, token claim, drop/stall policy,
+       truncation, runt and idle close, byte packing, counters
+   * - packet FIFO
+     - ``fdm_pktfifo``, ``fdm_ram_1r1w``, ``fdm_cdc_fifo``
+     - both
+     - packer into rows at the buffer's offset, commit/rewind, publish rule, status
+       FIFO, token FIFO, flush
+   * - descriptor
+     - ``fdm_desc``
+     - core
+     - ring fetch over AR/R, validation, prefetch slots, poison slots, tokens
+   * - burst
+     - ``fdm_burst``, ``fdm_burst_size``, ``fdm_burst_arb``, ``fdm_burst_w``
+     - core
+     - per-channel cursor and sizing, WRR, write slots, AW queue, W pipeline
+   * - completion
+     - ``fdm_cpl``, ``fdm_chctl``
+     - core
+     - B tag FIFOs, packet info, records, HEAD, channel state, cause, drain
+   * - control
+     - ``fdm_wb``, ``fdm_wb_ch``, ``fdm_wb_irq``
+     - control
+     - Wishbone slave, registers, snapshots, coalescing, ``irq``
+
+Shared wrappers: ``fdm_fifo`` (flop FIFO), ``fdm_sync``, ``fdm_hs_sync``,
+``fdm_rst_sync``. ``fdm_top`` only wires the units and synchronizes resets;
+``fdm_top_min`` is robot-min.
+
+What passes between them (signals in :doc:`interfaces`):
+
+====================== ============================================================
+path                   content
+====================== ============================================================
+ingress -> FIFO        ``pk_*``: 0-4 packed bytes per beat, first/last/commit/runt,
+                       and at the last beat the byte count, flags and time stamp
+FIFO -> ingress        token head {length, start offset}, popped at the packet end
+desc -> FIFO           one token per valid descriptor, in ring order
+FIFO -> burst          published row pointer, status head {end row, bytes, flags,
+                       time stamp}, RAM read port; burst returns ``st_pop``, ``free``
+desc -> burst          head slot {buffer address, length, record address, index};
+                       burst returns ``hd_pop`` when the last burst is granted
+burst <-> cpl          one tag per grant in AW order; record requests from cpl
+                       (the handshake is the grant); ``slot_free`` per retiring B
+desc -> cpl            poison slot at the head, RING_OVERRUN, reads busy
+cpl -> all core units  channel state, start pulse, flush level, HEAD
+control <-> core       control snapshot per channel; status and global snapshots
+====================== ============================================================
+
+Packet path in brief
+~~~~~~~~~~~~~~~~~~~~
+
+*Ingress.* The monitor and packer sit in front of the skid, on the raw bus. The
+claim stage works off the skid's output flops and the token head (see
+`Departures from the architecture plan`_). A packet takes the head token at its
+first beat if the channel is RUNNING; the commit point is min(RUNT_MIN latched at
+the first beat, buffer length), and never zero bytes.
+
+*Packet FIFO.* A packet starts on a new row at byte offset ``addr mod B``, so row
+k is the memory beat at the buffer's beat address + k. ``wr_ptr`` runs ahead of
+``commit_ptr`` until the commit point; a runt rewinds ``wr_ptr``. The published
+pointer steps one row per ``s_clk`` toward ``commit_ptr`` and never past the end
+row of the oldest status entry the core has not popped. FIFO full back-pressures
+TREADY whatever the policy.
+
+*Burst.* Per channel, two registered stages size the next burst:
+
+``n = min(MAX_BURST, beats to the 4 KiB boundary, buffer rows left, packet rows left if known)``
+
+and request when ``n`` rows are usable (without the status, only rows followed by
+another published row). The grant takes a write slot and advances the cursor.
+Data bursts take a slot only while more than the reserved count are free; records
+may take any free slot and are granted ahead of data. WSTRB is the first-beat mask
+AND the last-beat mask, the last also clamped to the buffer end.
+
+*Completion.* All writes of a channel share its AWID, so its Bs pop its tag FIFO in
+order. When the last data B of a packet returns and every B of the packet was
+OKAY, the record is built from the packet-info store at the slot's record address
+and requested. HEAD advances only on an OKAY record B whose index equals HEAD.
+
+AXI master usage: AWID/ARID = channel, INCR, AxSIZE = bus width, AxLOCK, AxCACHE,
+AxPROT, AxQOS = 0; BREADY and RREADY are always high (R space is reserved before
+AR). Every output port, TREADY included, is a flop.
+
+Clock domains and crossings
+---------------------------
+
+======== ================ ==========================================================
+domain   clock, reset     contents
+======== ================ ==========================================================
+stream i ``s_clk[i]``     ingress, packer, FIFO write half, token read end, status
+                          write end, counters
+core     ``aclk``         FIFO read half, fdm_desc, fdm_burst, fdm_cpl
+control  ``wb_clk``       fdm_wb register file, coalescing, ``irq``
+======== ================ ==========================================================
+
+=============================== ================================ ============================
+crossing                        mechanism                        where
+=============================== ================================ ============================
+packet rows, stream -> core     dual-clock RAM, 1-cycle read     ``fdm_pktfifo`` ``u_ram``
+published rows, stream -> core  gray pointer, 2-flop per bit,    ``fdm_pktfifo``
+                                one step per ``s_clk``           ``gen_pub_sync``
+freed rows, core -> stream      gray pointer, 2-flop per bit,    ``fdm_pktfifo``
+                                one step per ``aclk``            ``gen_free_sync``
+packet status, stream -> core   4-entry gray-pointer flop FIFO   ``fdm_pktfifo``
+                                                                 ``u_status_fifo``
+tokens, core -> stream          4-entry gray-pointer flop FIFO   ``fdm_pktfifo``
+                                                                 ``u_token_fifo``
+run, policy, RUNT_MIN,          handshake bundle, latest wins    ``fdm_pktfifo``
+IDLE_GAP, core -> stream                                         ``u_ctl_sync``
+flush request / acknowledge     2-flop levels, four-phase        ``fdm_pktfifo``
+                                                                 ``u_flush_req_sync``,
+                                                                 ``u_flush_ack_sync``
+channel control, WB -> core     handshake bundle, latest wins    ``fdm_wb_ch`` ``u_ctl_sync``
+channel status, core -> WB      handshake bundle, resampled      ``fdm_wb_ch`` ``u_sts_sync``
+global error, core -> WB        handshake bundle, resampled      ``fdm_wb`` ``u_glb_sync``
+counters, stream -> WB          handshake bundle, resampled      ``fdm_wb_ch`` ``u_cnt_sync``
+soft-reset request / echo       toggle bits in the control and   ``fdm_wb_ch``, ``fdm_chctl``
+                                status snapshots
+reset de-assertion              ``fdm_rst_sync``                 ``fdm_top``
+reset levels into other         ``fdm_sync``: ``wb_up``,         ``fdm_top``
+domains                         ``s_up[i]``, ``core_up``
+=============================== ================================ ============================
+
+Every crossing gray pointer is a source-domain register that moves by at most one
+code step per source cycle (asserted in ``fdm_pktfifo`` and ``fdm_cdc_fifo``);
+only a flush clears it, and then both sides hold zero before either moves again.
+A snapshot carries every field of one channel, so the core never sees a new TAIL
+with an old ring base.
+
+Resets
+~~~~~~
+
+All resets are active low, asserted asynchronously and de-asserted through
+``fdm_rst_sync`` in each domain that uses them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - reset
+     - resets
+     - other domains see
+   * - ``aresetn``
+     - core; in every stream domain (as ``s_blk_rst_n[i]``) the FIFO write half, token
+       and status FIFO ends, snapshot ends and counters; the open packet is discarded
+       to its end
+     - control: ``core_up`` low clears enable, TAIL and the soft-reset request, makes
+       the ring registers writable and re-baselines the coalescer; an accepted
+       Wishbone cycle still completes
+   * - ``wb_rstn``
+     - control domain only: registers to reset values, ``irq`` low, STALL high
+     - core: ``wb_up`` low is a soft reset of every channel
+   * - ``s_rstn[i]``
+     - channel i's monitor, skid, claim and packer framing only
+     - core: ``s_up[i]`` low is a soft reset of channel i
+
+A soft reset started by ``wb_rstn`` or ``s_rstn[i]`` waits, after its drain, for
+that reset to be released before it flushes. Its end toggles ``rst_done`` in the
+status snapshot, and the control domain then clears enable and TAIL as it does for
+a requested soft reset.
+
+Each reset input is held for at least three cycles of the slowest clock, with all
+clocks running: ``core_up``, ``wb_up`` and ``s_up[i]`` are
+two-flop samples of the raw reset in another domain and must see the pulse. The
+stream source is reset with ``s_rstn[i]``; TREADY reads high while the skid is in
+reset.
+
+Descriptors and completion records
+----------------------------------
+
+Each ring entry is 16 bytes, little endian. Software writes a descriptor; the
+block writes the completion record over it.
+
+======= ====================================== ======================================
+bytes   descriptor (software)                  completion record (block)
+======= ====================================== ======================================
+0-7     buffer address; bits at and above      time stamp sampled at the packet's
+        the AXI address width must be 0        first beat
+8-11    buffer length, bytes                   bytes written (after truncation)
+12-15   bit 31 OWN = 1; other bits ignored     bit 31 OWN = 0, bit 30 DONE = 1,
+                                               bits 3:0 ingress flags, others 0
+======= ====================================== ======================================
+
+A descriptor is rejected when OWN is clear, the length is zero, the address or
+length is not a multiple of 4, or the buffer passes the top of the address space
+(it may end exactly at it). Checks in that order give the cause; a descriptor read
+with an R error takes the R cause first.
+
+Ring indices and fetch window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``RING_BASE`` is latched when the channel starts; the ring has 2^RING_LOG2 entries
+(1..15). TAIL (software) and HEAD (block) run modulo 2^16; the slot is the low
+RING_LOG2 bits of an index and its address is base + 16 x slot.
+
+::
+
+    index:   HEAD ............. fetch ........................ TAIL
+             |<- prefetch slots ->|<- posted, not yet fetched ->|
+             (at most 4 fetched or in use per channel)
+
+    fetch while:  RUNNING,  fetch != TAIL,  fetch - HEAD < 2^RING_LOG2,  slots < 4
+    halt with RING_OVERRUN while RUNNING or PAUSED:  TAIL - HEAD > 2^RING_LOG2
+
+One AR per descriptor, ARID = channel; R may interleave between IDs and each
+channel counts its own beats. A valid entry enters a slot with its record address
+and sends a token {length, start offset}. A rejected entry, or one whose read came
+back in error, enters as a *poison* slot in order, with no token; entries already
+fetched behind it enter as poison too, and fetching stops. The channel halts when
+HEAD reaches the poison slot, so the halt point does not depend on memory latency.
+A slot is freed when its packet's last burst is granted.
+
+Channel states and errors
+-------------------------
+
+::
+
+                      enable = 1, seen 0 since the last soft reset
+      +----------+  ------------------------------------------>  +---------+  error
+      | DISABLED |                                               | RUNNING |-------+
+      +----------+                                               +---------+       |
+           ^                                        enable = 0 |       ^           v
+           | flush done                                        v       | enable=1 +--------+
+      +----------+                                             +---------+        | HALTED |
+      | DRAINING |  <== soft reset from any other state        | PAUSED  |------->+--------+
+      +----------+      (CTRL, wb_rstn, s_rstn[i])             +---------+  error
+
+``DISABLED -> RUNNING`` pulses ``ch_start`` (fdm_desc latches the ring) and clears
+cause and ERR_INDEX. HALTED holds until a soft reset. DRAINING dominates: an error
+while draining only records its cause if none is recorded. Who acts in which state
+is tabled in :doc:`interfaces`; in short, PAUSED finishes in-flight packets without
+fetching, and HALTED issues no AR and no data bursts, discards published rows and
+status once W has read the granted ones, and still writes the records of packets
+whose data all returned OKAY before the halt.
+
+Soft reset: DRAINING waits four cycles, then until the channel's tags, record
+pipeline and descriptor reads are empty and ``wb_up``/``s_up[i]`` are high; then
+``ch_flush`` until both FIFO halves acknowledge with every crossing pointer at
+zero. Slots, tokens, status, indices and HEAD are cleared, the echo is set and the
+channel is DISABLED; counters, cause and ERR_INDEX are kept. The channel restarts
+only after the control domain has cleared enable.
+
+Halt causes
+~~~~~~~~~~~
+
+Only the first cause and its ERR_INDEX are kept, until the channel next starts.
+
+==== ============== ============================== =======================================
+code name           event                          ERR_INDEX
+==== ============== ============================== =======================================
+0    NONE           --                             0
+1    DATA_SLVERR    data B SLVERR                  ring index of the packet of that write
+2    DATA_DECERR    data B DECERR                  ring index of the packet of that write
+3    REC_SLVERR     record B SLVERR                ring index of that record
+4    REC_DECERR     record B DECERR                ring index of that record
+5    RD_SLVERR      descriptor read SLVERR         index of the poison slot (at HEAD)
+6    RD_DECERR      descriptor read DECERR         index of the poison slot
+7    RD_LAST        RLAST on the wrong beat        index of the poison slot
+8    DESC_UNOWNED   OWN clear                      index of the poison slot
+9    DESC_ZERO_LEN  length 0                       index of the poison slot
+10   DESC_ALIGN     address or length not x4       index of the poison slot
+11   DESC_RANGE     buffer past the address space  index of the poison slot
+12   RING_OVERRUN   TAIL - HEAD > ring size        HEAD at the time
+==== ============== ============================== =======================================
+
+A B error records its cause in any state but DISABLED, DRAINING included; poison
+and overrun only in RUNNING and PAUSED. After a data error no record is written for that packet or
+later ones; issued bursts still send W and their B drain. After a record error
+HEAD freezes and records past it are not authoritative.
+
+Ingress flags
+~~~~~~~~~~~~~
+
+Flags travel with the packet into its record (bits 3:0) and count once per packet
+in the channel's counters. A dropped or runt packet still counts its flags;
+packets discarded by a flush or block reset count nothing.
+
+==== ========= =================================================================
+bit  flag      set when
+==== ========= =================================================================
+0    PROTO     TVALID falls, or TDATA, TKEEP or TLAST change, while TVALID is high
+               and TREADY low; between packets it goes to the next packet
+1    KEEP      a non-final beat has empty or non-contiguous TKEEP, or a final
+               beat non-contiguous TKEEP (an empty final beat just ends the packet)
+2    TRUNC     more bytes than the buffer; the rest is discarded to TLAST
+3    NO_TLAST  TVALID low for IDLE_GAP stream cycles inside a packet; the packet is
+               closed and the next beat starts a new one
+==== ========= =================================================================
+
+Drop counts: DROP_NODESC when a packet starts with no token or the channel not
+RUNNING under the drop policy (accepted and discarded to TLAST); DROP_RUNT when a
+packet ends before its commit point (rewound, token kept, no record).
+
+Containment rules
+~~~~~~~~~~~~~~~~~
+
+* Writes go only to a valid descriptor's buffer: bursts are clamped to the buffer
+  at both ends and WSTRB masks both partial beats (asserted in ``fdm_burst_size``).
+* No burst crosses 4 KiB (asserted in ``fdm_burst_size`` and ``fdm_burst``).
+* AW issues only when every row of the burst is published, so W never waits.
+* Writes in flight never exceed the slots; data leaves the reserve to records
+  (asserted in ``fdm_burst``).
+* Stream faults, descriptor faults and B or R errors halt or flag only their own
+  channel; a HALTED channel discards so its FIFO cannot back up for ever.
+* A B or R on an ID with nothing outstanding is consumed, frees nothing and sets a
+  GLB_ERR bit; a wrong RLAST retires the read with RD_LAST.
+* VALID and payload hold until READY on every master channel (asserted).
+
+Register map
+------------
+
+32-bit Wishbone B4 pipelined slave, byte addresses (12 bits), SEL honoured on every
+write: unselected bytes keep their value and saturation applies to the merged word.
+Every accepted STB gets one ACK or ERR in the next cycle. The same map is in
+``rtl/fdm_pkg.sv`` and ``include/fdm_regs.h``.
+
+Global page
+~~~~~~~~~~~
+
+====== ========== ====== ============ ==========================================================
+offset name       access reset        fields
+====== ========== ====== ============ ==========================================================
+0x000  ID         RO     0x4644_4D41  "FDMA"
+0x004  VERSION    RO     0x0001_0000
+0x008  CAPS0      RO     config       [7:0] channels, [15:8] beat bytes, [23:16] address bits,
+                                      [31:24] write slots (main 0x1028_1008, min 0x0420_0802)
+0x00C  CAPS1      RO     config       [15:0] MAX_BURST limit, [31:16] RUNT_MIN limit, bytes
+                                      (main 0x0FE0_0800, min 0x03F0_0200)
+0x010  IRQ_STATUS W1C    0            [i] completion of channel i, [16+i] error of channel i;
+                                      a new event in the cycle of its clear wins
+0x014  IRQ_ENABLE RW     0            same bits; ``irq`` = OR of STATUS AND ENABLE, registered
+0x018  TIME_PRE   RW     0            [15:0] one coalescing tick every TIME_PRE + 1 ``wb_clk``
+0x01C  GLB_ERR    RO     0            [0] B on an ID with no write outstanding, [1] R on an ID
+                                      with no read outstanding; sticky until ``aresetn``
+====== ========== ====== ============ ==========================================================
+
+Channel page
+~~~~~~~~~~~~
+
+Channel i at 0x100 + 0x80 x i. RW* registers are writable only while the channel
+is DISABLED as the control domain tracks it: after power-up, either reset, or a
+finished soft reset, until enable is next written 1.
+
+====== =============== ====== =========== =====================================================
+offset name            access reset       fields, range
+====== =============== ====== =========== =====================================================
+0x00   CTRL            RW     0x0000_0100 [0] enable, [1] stall (1 stall, 0 drop),
+                                          [2] soft reset: write 1 to request, reads 1 until
+                                          done; [11:8] weight 1..15, 0 written as 1
+0x04   STATUS          RO     0           [2:0] state, [11:8] cause
+0x08   ERR_INDEX       RO     0           [15:0] see `Halt causes`_
+0x0C   RING_BASE_LO    RW*    0           [31:4] ring base; [3:0] read 0
+0x10   RING_BASE_HI    RW*    0           ring base bits above 31 up to the address width
+                                          (main [7:0]; min none); others read 0
+0x14   RING_LOG2       RW*    1           [3:0] saturates to 1..15
+0x18   TAIL            RW     0           [15:0]
+0x1C   HEAD            RO     0           [15:0]
+0x20   RUNT_MIN        RW     1           [15:0] bytes, saturates to 1..RUNT_MIN limit
+0x24   IDLE_GAP        RW     0           [15:0] stream cycles, 0 = check off
+0x28   MAX_BURST       RW     256         bytes, saturates to one beat..MAX_BURST limit,
+                                          rounded down to whole beats
+0x2C   IRQ_COUNT       RW     0           [15:0] completions, 0 = off
+0x30   IRQ_TIME        RW     0           [15:0] ticks, 0 = off
+0x34   CNT_PROTO       RO     0           packets with PROTO
+0x38   CNT_KEEP        RO     0           packets with KEEP
+0x3C   CNT_TRUNC       RO     0           packets with TRUNC
+0x40   CNT_NO_TLAST    RO     0           packets with NO_TLAST
+0x44   CNT_DROP_NODESC RO     0           packets dropped without a descriptor
+0x48   CNT_DROP_RUNT   RO     0           runts dropped
+====== =============== ====== =========== =====================================================
+
+State codes: 0 DISABLED, 1 RUNNING, 2 PAUSED, 3 HALTED, 4 DRAINING. TAIL, IDLE_GAP,
+IRQ_COUNT, IRQ_TIME and TIME_PRE take the low 16 bits of a write. The counters are
+32-bit and wrapping, cleared by ``aresetn`` only and kept across soft resets.
+
+A CTRL write with soft reset = 1 toggles the request and clears enable in the same
+snapshot, whatever the written enable bit. While a request is pending, or while the
+core is in reset, the bit does not toggle it again and the write acts as a plain
+CTRL write. When the echo returns, the control domain clears enable and TAIL and
+the coalescer re-baselines.
+
+ERR, with no effect:
+
+* unmapped: global 0x020-0x0FF, channel offsets 0x4C-0x7F, pages past channel N-1,
+  or an address not a multiple of 4;
+* a write to ID, VERSION, CAPS0, CAPS1 or GLB_ERR (see below);
+* a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above);
+* a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending.
+
+Writes to the read-only registers of a channel page are acknowledged and ignored.
+The global page still answers them with ERR (``fdm_wb``); ACK and ignore is the
+intended rule for both pages, and ``top_regs::reset_values_and_access`` expects it.
+
+Interrupts: the completion bit of a channel sets when the completions (HEAD
+advances) since its last interrupt reach IRQ_COUNT, or when the oldest of them has
+waited IRQ_TIME ticks; either restarts both. The error bit sets when the channel
+enters HALTED. Bits of absent channels read 0. ``irq`` is a level on ``wb_clk``.
+
+Test plan
+---------
+
+``make test`` runs ``dv/tests`` under pytest:
+
+* ``test_model.py``: the transaction model alone, on hand-worked cases;
+* ``test_regmap.py``: ``include/fdm_regs.h``, ``rtl/fdm_pkg.sv`` and the testbench's
+  map agree (offsets, fields, encodings, reset values, page stride);
+* ``test_unit.py``: ``unit_*.py`` on ``dv/tb/fdm_pkt_tb.sv`` (one ingress and packet
+  FIFO, core side emulated from :doc:`interfaces`);
+* ``test_sim.py``: ``top_*.py`` on ``dv/tb/fdm_tb.sv``, both configurations unless a
+  module limits itself.
+
+Simulation is Verilator with assertions on, random initial state and fixed seeds.
+Every top-level case ends in ``FdmEnv.check()``: the memory image over rings and
+buffers byte by byte against the model, guard bytes around every buffer, records,
+STATUS, HEAD, ERR_INDEX and counters. The memory wrapper checks master-side AXI
+rules (4 KiB, AxSIZE, INCR, WLAST against AWLEN, WSTRB below AWADDR, VALID and
+payload hold) and counts bytes written outside the allowed ranges. This section
+lists tests; it records no results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - requirement or feature
+     - tests (module::case; later cases of the same module by name)
+   * - packet path end to end: random lengths and offsets, truncation
+     - ``top_single::one_channel_random``
+   * - all channels: back-pressure, random B and R latency, TVALID gaps, weights, MAX_BURST
+     - ``top_multi::all_channels_random``
+   * - unaligned start 4 bytes below a 4 KiB boundary; buffers ending at 4 KiB (R10)
+     - ``top_boundary::four_bytes_below_4k``, ``buffer_ends_at_4k``
+   * - stream clocks slower and faster than ``aclk``, randomized periods (R1)
+     - ``top_clocks::fixed_fast_and_slow``, ``randomized_periods``; ``unit_pkt::clean_traffic``
+   * - writes in flight never exceed the slots, robot-min (R2)
+     - ``top_inflight::long_b_latency``
+   * - zero- and one-byte packets at every offset, runts (R8)
+     - ``top_small::zero_and_one_byte``, ``zero_byte_on_every_channel``
+   * - TVALID withdrawn or TDATA changed while stalled (FIFO full; no descriptor)
+     - ``top_ingress::withdraw_while_fifo_full``, ``withdraw_while_waiting_for_descriptor``
+   * - every ingress error kind on one channel while the others stream; counters
+     - ``top_ingress::error_kinds_one_channel``; ``unit_pkt::violating_traffic``
+   * - RUNT_MIN and IDLE_GAP rewritten mid-packet (R18)
+     - ``unit_pkt::runt_min_idle_gap_changes``
+   * - flush while a packet is half received (R15)
+     - ``unit_pkt::flush_mid_packet``
+   * - ``s_rstn`` mid-traffic leaves the crossing state intact (R3, unit level)
+     - ``unit_pkt::frame_reset_mid_traffic``
+   * - drop and stall policies, pause and resume, DROP_NODESC
+     - ``top_policy::drop_policy``, ``stall_policy``; ``unit_pkt::drop_and_stall``
+   * - back-to-back packets at full stream rate, TREADY never falls
+     - ``unit_pkt::full_rate``
+   * - DECERR on a middle burst while the others stream; halted channel drains (R11)
+     - ``top_errors::decerr_middle_burst_while_streaming``, ``long_packet_on_halted_channel``
+   * - ring wrap onto an unowned descriptor, random latency (R6)
+     - ``top_errors::ring_wrap_onto_unowned``
+   * - descriptor rejects and R errors as poison slots
+     - ``top_errors::poison_slots_0`` .. ``poison_slots_3``
+   * - RLAST on the wrong beat; soft reset completes (R13)
+     - ``top_errors::rlast_wrong_beat``
+   * - record write error, HEAD freeze (R12)
+     - ``top_errors::record_error_freezes_head``
+   * - RING_OVERRUN; small rings wrapping (R7)
+     - ``top_errors::tail_overrun_and_small_ring``
+   * - soft reset with writes in flight; error during the drain (R14)
+     - ``top_errors::error_while_draining``
+   * - reset values, access types, SEL, ERR cases, saturation, limits (R9)
+     - ``top_regs::reset_values_and_access``, ``unmapped_and_misaligned``, ``byte_selects``, ``saturating_writes``, ``largest_burst_long_packets``
+   * - ring registers refused outside DISABLED; records land in the old ring (R5)
+     - ``top_regs::ring_registers_locked_outside_disabled``
+   * - register map: C header against package (R19)
+     - ``test_regmap.py``
+   * - coalescing by count and by time, error bit, W1C, ``irq`` level
+     - ``top_irq::count_threshold``, ``time_threshold_when_completions_stop``, ``count_and_time_together``, ``error_bit_w1c_and_level``
+   * - throughput: all channels, 1,500-byte packets, 100-cycle B, no drop
+     - ``top_bench::throughput``
+   * - record AW within 64 cycles of the packet's last B
+     - ``top_bench::latency``, ``latency_awready_backpressure``
+   * - ``wb_rstn`` under traffic with the master checked; ``aresetn`` during a Wishbone cycle (R4)
+     - not yet written
+   * - ``s_rstn[i]`` under traffic at the top level; other channels lose nothing (R3)
+     - not yet written
+   * - soft reset of a streaming channel mid-packet; poll and re-arm at once; no spurious interrupt (R16, R17)
+     - not yet written
+   * - random fault injection on all channels: zero bytes outside posted buffers
+     - not yet written
+   * - WRR share by weight
+     - not yet written
+
+Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
+
+Cover points
+~~~~~~~~~~~~
+
+Concurrent ``cover property`` in the unit named; *exists* marks those in the RTL
+now, the rest are to be added.
+
+=================================== ================== =========================================== ======
+cover point                         unit               event                                       state
+=================================== ================== =========================================== ======
+``c_merged_close``                  fdm_ingress        idle close travelling with a beat           exists
+``c_trunc_end``                     fdm_ingress        truncated packet ends                       exists
+``c_runt_end``                      fdm_ingress        runt ends                                   exists
+``c_stall_hold``                    fdm_ingress        first beat held by the stall policy         exists
+``c_flush_mid``                     fdm_ingress        flush while a claimed packet is open        exists
+publish capped                      fdm_pktfifo        published pointer held at the oldest end    planned
+FIFO full                           fdm_pktfifo        ``pk_ready`` low for row space              planned
+residue row                         fdm_pktfifo        last beat leaves a partial row to write     planned
+status FIFO full                    fdm_pktfifo        last beat waits for a status entry          planned
+split at 4 KiB                      fdm_burst_size     ``n`` set by the page limit                 planned
+one-beat burst, both masks          fdm_burst_size     first and last mask on one beat             planned
+buffer-end clamp                    fdm_burst_size     last burst set by the buffer, not packet    planned
+HALTED discard                      fdm_burst_size     row freed or status popped while HALTED     planned
+reserve holds data                  fdm_burst          data request refused, record granted        planned
+all slots taken                     fdm_burst          ``used = WrSlots``                          planned
+fill grant                          fdm_burst_arb      grant outside the turn while owner refills  planned
+poison slot entered                 fdm_desc           reject or R error enters a slot             planned
+entry behind poison                 fdm_desc           valid read entering after a poison          planned
+early RLAST                         fdm_desc           read retired by RLAST on beat 0 (min)       planned
+R interleaved                       fdm_desc           beats of two IDs alternate (min)            planned
+fetch window full                   fdm_desc           fetch - HEAD = ring size, TAIL ahead        planned
+error while DRAINING                fdm_chctl          cause recorded after the drain began        planned
+soft reset from each state          fdm_chctl          DRAINING entered from each of four states   planned
+HEAD wraps                          fdm_chctl          HEAD 0xFFFF -> 0                            planned
+record dropped at drain             fdm_cpl            record request dropped by ``rec_drop``      planned
+eight records due                   fdm_cpl            every channel has a record due (main)       planned
+unexpected B                        fdm_cpl            B with nothing outstanding                  planned
+W1C meets set                       fdm_wb             clear and new event in one cycle            planned
+coalesce by count, by time          fdm_wb_irq         ``hit_count``; ``hit_time``                 planned
+ERR on ring write                   fdm_wb_ch          ring register written while enabled         planned
+=================================== ================== =========================================== ======
+
+Departures from the architecture plan
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - as built
+     - reason
+   * - The ingress claim stage (token, policy, truncation, commit) is not registered:
+       it works off the skid's output flops and the token head (``fdm_ingress``, claim
+       section).
+     - The token head shows the next token only the cycle after ``tok_pop``; a register
+       here costs a cycle per packet and TREADY would fall on back-to-back packets.
+       TREADY and the skid input stay registered.
+   * - The completion unit keeps packet info for 2 x WrSlots packets per channel
+       (rounded up to a power of two) in one shared 1R1W RAM of N x that depth: 256 x
+       192 bits on robot-main (six ``fakeregfile_128x64``), 16 x 128 bits of flops on
+       robot-min (``fdm_cpl``, ``PktDepth``).
+     - A freed slot can start a new packet before the record of the last one is
+       granted, so more packets than slots can wait for records; the bound is asserted
+       (``a_pkt_no_overflow``). The plan lists no RAM here.
+   * - Records leave the completion unit every second cycle when several are due, so
+       eight that meet take about 16 cycles, not the 8 of the plan's latency budget.
+     - One packet-info read in flight keeps the request path registered. The 64-cycle
+       target is measured by ``top_bench::latency``.
+   * - Wishbone STALL is high only in reset and the cycle after it, not while a
+       snapshot transfer is busy; every accepted STB is answered in the next cycle
+       (``fdm_wb``).
+     - Snapshots are resampled continuously from the register flops (latest wins), so
+       no access waits for a transfer; a read returns the latest snapshot.
+   * - The WRR arbiter grants other requesters out of turn while the turn owner refills
+       its sizing pipeline (two cycles after each grant); an owner with no request
+       passes the turn (``fdm_burst_arb``).
+     - Sizing is two registered stages, so a channel cannot request in the cycles after
+       its grant; without fill grants W would idle. WEIGHT still sets the turn length.
+   * - In HALTED, records are still written for packets whose data all returned OKAY
+       before the halt (``fdm_cpl``, ``rec_due``); the plan says no AW in HALTED.
+     - Those packets are in memory and OKAY; their records keep HEAD authoritative up
+       to the halt.
+   * - Flush request and acknowledge are dedicated two-flop levels, four-phase
+       (``u_flush_req_sync``, ``u_flush_ack_sync`` in ``fdm_pktfifo``), not bits in the
+       snapshots.
+     - The flush gets its own handshake, independent of snapshot latency; the
+       soft-reset request and echo still ride in the snapshots.
+   * - Cause and ERR_INDEX stay readable after the soft reset, until the next start.
+     - Software reads the cause after it has reset the channel.
+   * - The commit point is min(RUNT_MIN, buffer length), not RUNT_MIN.
+     - A buffer shorter than RUNT_MIN would otherwise make every packet in it a runt.
+   * - A channel leaves DISABLED only once enable has been seen low since its last soft
+       reset, and resets the control domain did not request (``wb_rstn``,
+       ``s_rstn[i]``) toggle ``rst_done`` so it clears enable and TAIL (``fdm_chctl``,
+       ``fdm_wb_ch``).
+     - Otherwise the core could restart on the old enable and a stale TAIL after such a
+       reset (the R17 case).
+   * - RING_BASE bits below 16 bytes and above the address width are dropped on write,
+       not refused.
+     - The fetch and record addresses stay aligned and inside the address space.

@@ -1,0 +1,77 @@
+# Fafnir-DMA
+
+Eight-channel AXI4-Stream to AXI4 write DMA with descriptor rings, per-packet time
+stamps and hardened ingress, in SystemVerilog. Each channel takes 32-bit AXI4-Stream on
+its own clock; packets land in 128-bit memory through one AXI4 master; a Wishbone B4
+slave holds the registers.
+
+```
+ s_clk[i] (x N)                 |                aclk                       | wb_clk
+                                |                                           |
+ s_axis[i] -> fdm_ingress[i] ---+-> fdm_pktfifo[i] --rows,status--> fdm_burst --AW,W--> m_axi
+ s_ts[i]      monitor, skid,    |   1R1W RAM, gray publish/free       WRR, 4 KiB split, |
+              claim, truncate,  |   pointers, status/token FIFOs      write slots, W    |
+              runt, idle close  |        ^ tokens                         ^   | tags    |
+                                |     fdm_desc <--R------ m_axi (AR)    rec |   v        |
+                                |     ring fetch, validate, prefetch      fdm_cpl <--B-- m_axi
+                                |                                     records, HEAD,    |
+                                |                                     channel states    |
+ counters ======================+==================hs sync==========> fdm_wb <==hs==> | Wishbone
+                                |                                     registers, irq --+--> irq
+```
+
+## Features
+
+- Eight channels (robot-main) or two (robot-min), each with its own stream clock and reset.
+- Hardened ingress: TVALID withdrawn or payload changed before the handshake (PROTO),
+  empty or non-contiguous TKEEP (KEEP), runts below RUNT_MIN rewound out of memory,
+  over-length packets truncated at the buffer (TRUNC), missing TLAST closed after IDLE_GAP
+  (NO_TLAST); each error travels to the packet's completion record and a counter.
+- Packet FIFO per channel in a dual-clock RAM with gray pointers, commit/rewind, a publish
+  rule that keeps packets apart across the crossing, and drop or stall per channel when no
+  descriptor is posted.
+- Burst engine: weighted round-robin, bursts split at 4 KiB and at MAX_BURST, WSTRB on
+  unaligned starts and ends, AW only when the whole burst is in the FIFO, up to 16 writes
+  in flight (4 on robot-min) counted at grant.
+- Descriptor rings of 16-byte descriptors, four prefetched per channel, rejected entries
+  halting the channel in ring order.
+- Completion records written in place after every data write returned OKAY; SLVERR or
+  DECERR halts only that channel, with its cause and ring index.
+- Wishbone B4 pipelined slave: enables, soft reset that drains in-flight writes, error
+  causes, counters, interrupt coalescing by count and by time.
+
+| configuration | channels | data | address | FIFO / channel | writes in flight |
+|---|---|---|---|---|---|
+| robot-main (`fdm_top`) | 8 | 128 bit | 40 bit | 4 KiB | 16 |
+| robot-min (`fdm_top_min`) | 2 | 64 bit | 32 bit | 1 KiB | 4 |
+
+Specification: `doc/spec.rst`; unit interfaces: `doc/interfaces.rst`; design review:
+`doc/design_review.rst`; register header for software: `include/fdm_regs.h`.
+
+## Running
+
+Test command (what CI runs, through `.ci/run`, which first installs the prerequisites and
+a pinned Python venv in `.venv`):
+
+```
+make lint test elab
+```
+
+- `make lint`: Verilator `-Wall` and slang on both configurations; project-wide waivers
+  are in `rtl/fdm_lint.vlt`, local ones at their line, each with its reason.
+- `make test`: pytest over `dv/tests`: the model's own tests, the header/package check
+  and the cocotb simulations (Verilator, assertions on, random initial state, fixed seeds)
+  of both configurations. `FDM_CFGS=min` selects one configuration.
+- `make elab`: Yosys `read_slang` on both configurations; fails on any latch,
+  combinational loop, undriven or multiply driven net.
+- `make synth`: synthesis of robot-main for ASAP7 and OpenSTA (outside CI).
+
+Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` checks for them.
+
+## Measured results
+
+MEASURED_RESULTS
+
+## Known issues
+
+KNOWN_ISSUES
