@@ -1,0 +1,187 @@
+"""Drop and stall policies at the top level: descriptors run out and come back, the channel
+pauses and resumes; every counter over Wishbone against the model at each step."""
+import cocotb
+from cocotb.triggers import Timer
+
+from fdm_cfg import CTRL_ENABLE, State
+from fdm_env import FdmEnv, test_seed
+
+FETCH_NS = 3000    # posted descriptors reach the prefetch slots well within this
+SNAPSHOT_NS = 1000 # a CTRL write reaches the core and the stream domain well within this
+POLL_NS = 400
+
+
+async def wait_head(env, ch, target=None, timeout_ns=100_000):
+    """Wait until the model's HEAD is target (the monitor has seen those packets end) and
+    the channel's HEAD has caught up with it."""
+    waited = 0
+    while True:
+        head = None
+        if target is None or env.model.head(ch) == target:
+            head = await env.ch_read(ch, "HEAD")
+            if head == env.model.head(ch):
+                env.model.observe_head(ch, head)
+                return
+        assert waited < timeout_ns, \
+            f"ch{ch} HEAD {head}, model {env.model.head(ch)}, waiting for {target}"
+        await Timer(POLL_NS, unit="ns")
+        waited += POLL_NS
+
+
+async def check_counters(env, ch, where, timeout_ns=5000):
+    """All six counters over Wishbone against the model; they cross from the stream domain
+    through a resampling synchronizer, so give them a moment to arrive."""
+    bounds = env.model.counter_bounds(ch)
+    waited = 0
+    while True:
+        got = {name: await env.ch_read(ch, "CNT_" + name) for name in bounds}
+        bad = {name: (got[name], lo, hi) for name, (lo, hi) in bounds.items()
+               if not lo <= got[name] <= hi}
+        if not bad:
+            break
+        assert waited < timeout_ns, f"{where}: ch{ch} counters (read, model lo, hi): {bad}"
+        await Timer(POLL_NS, unit="ns")
+        waited += POLL_NS
+    for name, (lo, hi) in bounds.items():
+        assert lo == hi, f"{where}: ch{ch} CNT_{name} model uncertain {lo}..{hi}"
+    cocotb.log.info("%s: ch%d counters %s", where, ch, got)
+
+
+async def set_enable(env, ch, enable):
+    ctrl = env.ctrl[ch] | CTRL_ENABLE if enable else env.ctrl[ch] & ~CTRL_ENABLE
+    env.ctrl[ch] = ctrl
+    await env.ch_write(ch, "CTRL", ctrl, check=False)
+    want = State.RUNNING if enable else State.PAUSED
+    assert env.model.state(ch) == want
+    waited = 0
+    while (await env.ch_read(ch, "STATUS")) & 7 != int(want):
+        assert waited < 10_000, f"ch{ch} never reached {want!r}"
+        await Timer(POLL_NS, unit="ns")
+        waited += POLL_NS
+    await Timer(SNAPSHOT_NS, unit="ns")
+
+
+async def post(env, ch, lengths):
+    offsets = range(0, env.cfg.beat_bytes, 4)
+    await env.post_buffers(ch, [(n + 3) & ~3 for n in lengths], offsets)
+    await Timer(FETCH_NS, unit="ns")
+
+
+async def send_all(env, ch, lengths):
+    """Send the packets and return once the last one has left the source."""
+    for n in lengths:
+        await env.send(ch, env.rng.randbytes(n))
+    await env.sources[ch].wait()
+
+
+def lengths_for(env, count):
+    rng = env.rng
+    return [rng.choice([rng.randint(1, 48), rng.randint(48, 700)]) for _ in range(count)]
+
+
+@cocotb.test()
+async def drop_policy(dut):
+    """Drop policy: packets with no descriptor, and packets while PAUSED with tokens still
+    held, are dropped and counted DROP_NODESC; later packets land once descriptors return.
+    Descriptors are posted at most four ahead, so each posted one is fetched before its
+    packet starts."""
+    env = FdmEnv(dut, test_seed(9901))
+    await env.start()
+    cfg = env.cfg
+    ch = cfg.num_ch - 1
+    await env.setup_channel(ch, ring_log2=3, stall=False)
+    await Timer(SNAPSHOT_NS, unit="ns")
+
+    await send_all(env, ch, [64, 5, 0])          # ring empty from the start
+    await Timer(SNAPSHOT_NS, unit="ns")
+    await check_counters(env, ch, "dropped before any descriptor")
+
+    for step in range(3):                       # 12 descriptors through a ring of 8
+        lengths = lengths_for(env, 4)
+        await post(env, ch, lengths)
+        await send_all(env, ch, lengths)
+        await wait_head(env, ch)
+        await send_all(env, ch, lengths_for(env, 2 + step))   # ring empty again: dropped
+        await Timer(SNAPSHOT_NS, unit="ns")
+        await check_counters(env, ch, f"round {step}")
+
+    lengths = lengths_for(env, 4)               # four tokens held across a pause
+    await post(env, ch, lengths)
+    await send_all(env, ch, lengths[:2])
+    await wait_head(env, ch)
+    await set_enable(env, ch, False)
+    await send_all(env, ch, lengths_for(env, 3))
+    await Timer(SNAPSHOT_NS, unit="ns")
+    await check_counters(env, ch, "paused")
+    assert await env.ch_read(ch, "HEAD") == env.model.head(ch)
+    await set_enable(env, ch, True)
+    await send_all(env, ch, lengths[2:])
+    drops = env.model.counters(ch)["DROP_NODESC"]
+    assert drops == 3 + 2 + 3 + 4 + 3, f"model counts {drops} drops"
+    await env.check()
+    await check_counters(env, ch, "end")
+
+
+@cocotb.test()
+async def stall_policy(dut):
+    """Stall policy: the packet after the last posted descriptor is held at TREADY until
+    more are posted, then everything is delivered; likewise across a pause. Another
+    channel streams meanwhile and is not held up."""
+    env = FdmEnv(dut, test_seed(9902))
+    await env.start()
+    cfg = env.cfg
+    ch, other = 0, cfg.num_ch - 1
+    await env.setup_channel(ch, ring_log2=3, stall=True)
+    await env.setup_channel(other, ring_log2=5)
+    await Timer(SNAPSHOT_NS, unit="ns")
+
+    for round_ in range(2):
+        lengths = lengths_for(env, 7)
+        target = env.model.head(ch) + 2
+        await post(env, ch, lengths[:2])
+        other_lengths = lengths_for(env, 6)
+        await post(env, other, other_lengths)
+        sender = cocotb.start_soon(send_all(env, ch, lengths))
+        await wait_head(env, ch, target)
+        await send_all(env, other, other_lengths)
+        await wait_head(env, other)             # not held up by the stalled channel
+        await Timer(5000, unit="ns")
+        assert not sender.done(), "stalled packets were accepted with no descriptor"
+        assert await env.ch_read(ch, "HEAD") == env.model.head(ch)
+        assert env.model.pending(ch) == 0
+        await check_counters(env, ch, f"round {round_} holding")
+        target = env.model.head(ch) + 2
+        await post(env, ch, lengths[2:4])       # two more, then the rest
+        await wait_head(env, ch, target)
+        await Timer(2000, unit="ns")
+        assert not sender.done(), "stalled packets were accepted with no descriptor"
+        await post(env, ch, lengths[4:])
+        await sender
+        await wait_head(env, ch)
+        await check_counters(env, ch, f"round {round_} delivered")
+
+    lengths = lengths_for(env, 3)               # held across a pause, with tokens
+    await post(env, ch, lengths)
+    await set_enable(env, ch, False)
+    sender = cocotb.start_soon(send_all(env, ch, lengths))
+    await Timer(5000, unit="ns")
+    assert not sender.done(), "packets accepted while PAUSED under the stall policy"
+    assert await env.ch_read(ch, "HEAD") == env.model.head(ch)
+    await set_enable(env, ch, True)
+    await sender
+    await wait_head(env, ch, 17)
+
+    # a zero-byte runt held for want of a descriptor keeps the one that comes, and the
+    # packet queued behind it takes it
+    await env.send(ch, b"")
+    await env.send(ch, env.rng.randbytes(40))
+    await Timer(3000, unit="ns")
+    assert not env.sources[ch].idle(), "packets accepted with no descriptor posted"
+    await post(env, ch, [40])
+    await env.sources[ch].wait()
+    assert env.model.counters(ch)["DROP_NODESC"] == 0
+    assert env.model.counters(ch)["DROP_RUNT"] == 1
+    assert env.model.head(ch) == 18
+    await env.check()
+    for i in (ch, other):
+        await check_counters(env, i, "end")
