@@ -7,6 +7,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Lock, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 from cocotbext.wishbone.driver import WBOp, WishboneMaster
 
@@ -303,8 +304,9 @@ class FdmEnv:
         self.dut.aresetn.value = 1
 
     async def pulse_wb_rstn(self, ns=None):
+        open_now = [ch for ch, mon in self.monitors.items() if mon.open]  # framing is kept
         self.dut.wb_rstn.value = 0
-        self.model.wb_reset()
+        self.model.wb_reset(mid_packet=open_now)
         await Timer(int(ns or self.slowest_ns() * 4), unit="ns")
         self.dut.wb_rstn.value = 1
         for ch in range(self.cfg.num_ch):
@@ -313,8 +315,9 @@ class FdmEnv:
 
     async def pulse_s_rstn(self, ch, ns=None):
         rst = getattr(self.dut, f"s{ch}_rstn")
+        mid_packet = self.monitors[ch].open  # read before the reset clears the monitor
         rst.value = 0
-        self.model.stream_reset(ch)
+        self.model.stream_reset(ch, mid_packet)
         await Timer(int(ns or self.slowest_ns() * 4), unit="ns")
         rst.value = 1
         self.tail[ch] = 0
@@ -345,6 +348,26 @@ class FdmEnv:
         value, err = await self.bus.read(ch_reg(ch, name))
         assert not err, f"ch{ch} {name}: read got ERR"
         return value
+
+    async def soft_reset_request(self, ch, mid_packet=None):
+        """Write CTRL.soft_reset (stall and weight kept, enable cleared); mid_packet
+        defaults to whether the channel's input monitor has a packet open at the ACK."""
+        value = (self.ctrl[ch] & ~CTRL_ENABLE) | fdm_cfg.CTRL_SOFT_RESET
+        err = await self.bus.write(ch_reg(ch, "CTRL"), value)
+        assert not err, f"ch{ch} CTRL soft reset: ERR"
+        if mid_packet is None:
+            mid_packet = self.monitors[ch].open
+        self.model.soft_reset_request(ch, mid_packet)
+        self.ctrl[ch] &= ~CTRL_ENABLE
+
+    async def soft_reset_wait(self, ch, timeout_ns=400_000):
+        """Poll until CTRL.soft_reset reads 0, then the model's reset is done."""
+        start = get_sim_time("ns")
+        while (await self.ch_read(ch, "CTRL")) & fdm_cfg.CTRL_SOFT_RESET:
+            assert get_sim_time("ns") - start < timeout_ns, \
+                f"ch{ch} soft reset not done after {timeout_ns} ns"
+        self.model.reset_done(ch)
+        self.tail[ch] = 0
 
     # ------------------------------------------------------------------ memory
 

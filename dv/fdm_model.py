@@ -5,6 +5,7 @@ from dataclasses import dataclass
 
 from fdm_cfg import (CH_REGS, CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, CTRL_WEIGHT_LSB, DEF_IDLE_GAP,
                      DEF_MAX_BURST, DEF_RING_LOG2, DEF_RUNT_MIN, DEF_WEIGHT, Cause, Flag, State)
+from fdm_irq_model import IrqModel
 
 IDX_MASK = 0xFFFF  # ring indices run modulo 2^16
 OWN_BIT = 1 << 31
@@ -205,6 +206,7 @@ class FdmModel:
         self.err_ranges = {"write": [], "read": []}
         self.allowed = []
         self.allowed_version = 0  # bumps whenever allowed_ranges() grows
+        self.irq = IrqModel(cfg.num_ch)  # coalescing; completions fed as HEAD with times
 
     # ------------------------------------------------------------------ registers
 
@@ -217,8 +219,10 @@ class FdmModel:
         if name == "MAX_BURST":
             value = min(max(value, cfg.beat_bytes), cfg.max_burst_limit)
             return value - value % cfg.beat_bytes
-        if name == "IDLE_GAP":
-            return min(value, 0xFFFF)
+        if name in ("IDLE_GAP", "IRQ_COUNT", "IRQ_TIME"):
+            return value & 0xFFFF  # 16-bit fields
+        if name == "RING_BASE_HI":
+            return value & ((1 << max(cfg.addr_bits - 32, 0)) - 1)  # bits past the address width read 0
         if name == "TAIL":
             return value & IDX_MASK
         if name == "RING_BASE_LO":
@@ -281,6 +285,12 @@ class FdmModel:
             c.ring_base = (c.ring_base & ~0xFFFF_FFFF) | value
         elif name == "RING_BASE_HI":
             c.ring_base = (c.ring_base & 0xFFFF_FFFF) | value << 32
+        elif name in ("IRQ_COUNT", "IRQ_TIME"):
+            setattr(c, name.lower(), value)
+            if name == "IRQ_COUNT":
+                self.irq.write_count(ch, value)
+            else:
+                self.irq.write_time(ch, value)
         elif name == "TAIL":
             old_tail_seq = c.tail_seq()
             c.tail = value
@@ -353,7 +363,8 @@ class FdmModel:
         slot = c.slot_addr(seq)
         resp = self._err_resp("read", slot, slot + 16)
         if resp:
-            cause = Cause.RD_SLVERR if resp == "SLVERR" else Cause.RD_DECERR
+            cause = {"SLVERR": Cause.RD_SLVERR, "DECERR": Cause.RD_DECERR,
+                     "RLAST": Cause.RD_LAST}[resp]
             return Desc(0, 0, False, cause)
         raw, known = self.image.read(slot, 16)
         if not known:
@@ -406,8 +417,10 @@ class FdmModel:
 
     def error_range(self, lo, hi, resp, kind="write"):
         """Memory answers resp ("SLVERR"/"DECERR") for any write burst (kind "write") or
-        descriptor read (kind "read") overlapping [lo, hi). Applies to later events."""
-        assert resp in ("SLVERR", "DECERR") and kind in ("write", "read")
+        descriptor read (kind "read") overlapping [lo, hi). Applies to later events.
+        "RLAST" (reads only): RLAST on the wrong beat."""
+        assert resp in ("SLVERR", "DECERR") or resp == "RLAST" and kind == "read"
+        assert kind in ("write", "read")
         self.err_ranges[kind].append((lo, hi, resp))
 
     def _err_resp(self, kind, lo, hi):
@@ -422,6 +435,8 @@ class FdmModel:
             return
         if c.cause == Cause.NONE:
             c.cause, c.err_index = cause, seq & IDX_MASK
+        if c.state != State.HALTED:
+            self.irq.halted(ch)
         c.state = State.HALTED
         if c.halt_kind is None:
             c.halt_kind, c.halt_seq = kind, seq
@@ -618,6 +633,12 @@ class FdmModel:
         c.restart()
         c.uncertain, c.fragment_next = uncertain, fragment_next
         c.completions = 0  # the coalescer re-baselines
+        self.irq.rebaseline(ch)
+
+    def soft_reset_request(self, ch, mid_packet=False):
+        """CTRL.soft_reset was written (other CTRL fields unchanged); call reset_done(ch)
+        once it reads 0. mid_packet: as for soft_reset()."""
+        self._soft_reset_start(ch, mid_packet)
 
     def soft_reset(self, ch, mid_packet=False):
         """Soft reset of ch, start to finish. mid_packet: a packet was open at the ingress;
@@ -633,12 +654,15 @@ class FdmModel:
         self.chans[ch].fragment_next = False
         self.reset_done(ch)
 
-    def wb_reset(self):
-        """wb_rstn pulse: registers to defaults and a soft reset of every channel."""
+    def wb_reset(self, mid_packet=()):
+        """wb_rstn pulse: registers to defaults and a soft reset of every channel.
+        mid_packet: channels with a packet open at the ingress (framing is kept, so the
+        next packet() on each is its fragment)."""
         for ch, c in enumerate(self.chans):
-            self._soft_reset_start(ch)
+            self._soft_reset_start(ch, ch in mid_packet)
             c.regs_default()
             self.reset_done(ch)
+        self.irq.reset()
 
     def block_reset(self):
         """aresetn: everything to power-up, counters cleared; memory keeps its content."""
