@@ -11,6 +11,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
 RESP = {"OKAY": 0, "SLVERR": 2, "DECERR": 3}
+RESP_NAME = {2: "slverr", 3: "decerr"}
 PIPE = 2  # cycles AxiRam and its B/R source add on their own
 
 
@@ -34,6 +35,7 @@ class _Delay:
         self.last_due = {}
         self.bursts = 0    # B: responses emitted; R: bursts emitted, since reset
         self.burst_due = None
+        self.beat = 0      # R: beat number within the current burst
 
     def __getattr__(self, name):
         return getattr(self.out, name)  # _transaction_obj and the like come from the source
@@ -43,6 +45,7 @@ class _Delay:
         self.last_due.clear()
         self.bursts = 0
         self.burst_due = None
+        self.beat = 0
         self.out.clear()
 
     async def send(self, item):
@@ -51,6 +54,7 @@ class _Delay:
             ident = int(item.bid)
             due = mem.cycle + mem.rng.randint(*mem.b_latency) - PIPE
             index = self.bursts
+            beat = 0
             self.bursts += 1
         else:
             ident = int(item.rid)
@@ -58,26 +62,34 @@ class _Delay:
                 self.burst_due = mem.cycle + mem.rng.randint(*mem.r_latency) - PIPE
             due = self.burst_due
             index = self.bursts
+            beat = self.beat
+            self.beat += 1
             if item.rlast:
                 self.bursts += 1
                 self.burst_due = None
+                self.beat = 0
         due = max(due, self.last_due.get(ident, 0))
         self.last_due[ident] = due
-        heapq.heappush(self.heap, (due, self.seq, index, item))
+        heapq.heappush(self.heap, (due, self.seq, index, beat, item))
         self.seq += 1
 
     def release(self, cycle):
         mem = self.mem
         while self.heap and self.heap[0][0] <= cycle:
-            _, _, index, item = heapq.heappop(self.heap)
+            _, _, index, beat, item = heapq.heappop(self.heap)
             if self.kind == "b":
                 resp = mem._error_resp("write", mem._aw_since_reset[index])
                 if resp:
                     item.bresp = resp
+                    mem._count_fault(f"b_{RESP_NAME[resp]}")
             else:
-                resp = mem._error_resp("read", mem._ar_since_reset[index])
+                burst = mem._ar_since_reset[index]
+                resp = mem._error_resp("read", burst)
                 if resp:
                     item.rresp = resp
+                    if item.rlast:
+                        mem._count_fault(f"r_{RESP_NAME[resp]}")
+                mem._corrupt_rlast(burst, beat, item)
             self.out.send_nowait(item)
 
 
@@ -96,7 +108,8 @@ class FdmMemory:
       ar_log  {cycle_valid, cycle, id, addr, len}
     Counters: max_in_flight (AW handshakes minus B handshakes), w_beats, w_stall (WVALID
     and not WREADY), w_bubble (no WVALID while an accepted AW still owes W beats).
-    violations: list of strings; outside: bytes written outside allowed ranges."""
+    violations: list of strings; outside: bytes written outside allowed ranges.
+    faults: error responses and RLAST corruptions actually returned, by kind."""
 
     def __init__(self, dut, cfg, clock, reset, seed=0, size=16 << 20, prefix="m_axi"):
         self.cfg = cfg
@@ -128,6 +141,8 @@ class FdmMemory:
         self.b_latency = (1, 1)
         self.r_latency = (1, 1)
         self.err_ranges = {"write": [], "read": []}
+        self.rlast_ranges = []  # [lo, hi, mode, bursts left or None]
+        self.faults = {}
         self._allowed = None
         self._allowed_lo = []
         self._allowed_hi = []
@@ -177,6 +192,45 @@ class FdmMemory:
         """Answer resp ("SLVERR"/"DECERR") to any write burst (or read burst, kind "read")
         overlapping [lo, hi). The write data still lands in the RAM."""
         self.err_ranges[kind].append((lo, hi, RESP[resp]))
+
+    def corrupt_rlast(self, lo, hi, mode="missing", count=None):
+        """Read bursts overlapping [lo, hi) get RLAST on the wrong beat: "missing" drops it
+        from the final beat, "early" sets it on the first beat of a multi-beat burst
+        (robot-min descriptors). count: bursts to corrupt, None for all."""
+        assert mode in ("missing", "early")
+        self.rlast_ranges.append([lo, hi, mode, count])
+
+    def clear_errors(self):
+        """Drop every error range and RLAST corruption; responses from now on are OKAY."""
+        self.err_ranges = {"write": [], "read": []}
+        self.rlast_ranges = []
+
+    @property
+    def fault_count(self):
+        return sum(self.faults.values())
+
+    def _count_fault(self, kind):
+        self.faults[kind] = self.faults.get(kind, 0) + 1
+
+    def _corrupt_rlast(self, burst, beat, item):
+        if burst is None:
+            return
+        lo = burst["addr"] - burst["addr"] % self.beat
+        hi = lo + (burst["len"] + 1) * self.beat
+        for entry in self.rlast_ranges:
+            elo, ehi, mode, left = entry
+            if not (lo < ehi and elo < hi) or left == 0:
+                continue
+            if mode == "missing" and beat == burst["len"]:
+                item.rlast = 0
+            elif mode == "early" and beat == 0 and burst["len"] > 0:
+                item.rlast = 1
+            else:
+                return
+            self._count_fault("r_last")
+            if left is not None:
+                entry[3] = left - 1
+            return
 
     def set_allowed(self, ranges):
         """Ranges the master may write: a list of (lo, hi), or a callable returning one

@@ -308,9 +308,9 @@ module fdm_desc
   end
 
   assign a_cause = (a_hold_cause != CauseNone) ? a_hold_cause : a_beat_cause;
-  // An early RLAST also retires the read, so a slave that ends the burst short cannot
-  // hold rd_busy and hang a soft reset.
-  assign a_final = a_exp_last || r_q.last;
+  // Reads retire by beat count, whatever RLAST says (R13): every beat on an ID with a
+  // read outstanding belongs to that read, so an early RLAST is an error, not an end.
+  assign a_final = a_exp_last;
 
   // Stage B: the two wide adds, each in its own stage.
   logic                          b_valid_q;

@@ -156,6 +156,38 @@ module fdm_pktfifo
     end
   end
 
+  // After a framing reset (s_rstn) the core soft-resets the channel; until that flush
+  // arrives the stream side takes nothing, so no status ever covers the cut packet's rows.
+  // A framing reset that overlaps the first cycles after the block reset is power-up,
+  // which needs no flush.
+  localparam int unsigned UpGuard = 8;  // > skew of the two reset synchronizers
+  localparam int unsigned AgeBits = $clog2(UpGuard + 1);
+
+  logic               s_frm_up_q;  // framing out of reset
+  logic [AgeBits-1:0] s_blk_age_q;  // cycles since the block reset, saturating
+  logic               s_wait_flush_q;  // framing was reset while the block ran
+  logic               s_hold;  // take no beat and show no token
+
+  always_ff @(posedge s_clk_i or negedge s_frm_rst_ni) begin
+    if (!s_frm_rst_ni) begin
+      s_frm_up_q <= 1'b0;
+    end else begin
+      s_frm_up_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge s_clk_i or negedge s_blk_rst_ni) begin
+    if (!s_blk_rst_ni) begin
+      s_blk_age_q    <= '0;
+      s_wait_flush_q <= 1'b0;
+    end else begin
+      if (s_blk_age_q != AgeBits'(UpGuard)) s_blk_age_q <= s_blk_age_q + 1'b1;
+      if (s_flush_q) s_wait_flush_q <= 1'b0;
+      else if (!s_frm_up_q && (s_blk_age_q == AgeBits'(UpGuard))) s_wait_flush_q <= 1'b1;
+    end
+  end
+
+  assign s_hold    = s_flush_q || s_wait_flush_q;
   assign s_flush_o = s_flush_q;
 
   // ---------------------------------------------------------------------------
@@ -218,7 +250,7 @@ module fdm_pktfifo
   row_t                      beat_row;  // open row with this beat's bytes
   row_t                      next_row;  // what the open row holds after this beat
 
-  assign pk_ready_o = !s_flush_q && !pend_q && s_room && (!pk_last_i || !st_full);
+  assign pk_ready_o = !s_hold && !pend_q && s_room && (!pk_last_i || !st_full);
   assign pk_hs      = pk_valid_i && pk_ready_o;
   assign runt_end   = pk_hs && pk_last_i && pk_runt_i;
   assign pkt_end    = pk_hs && pk_last_i && !pk_runt_i;
@@ -337,7 +369,7 @@ module fdm_pktfifo
   // ---------------------------------------------------------------------------
   // Token FIFO head
   // ---------------------------------------------------------------------------
-  assign tok_valid_o = tok_valid && !s_flush_q;
+  assign tok_valid_o = tok_valid && !s_hold;
   assign tok_len_o   = tok_head.len;
   assign tok_off_o   = tok_head.off;
 
@@ -434,8 +466,10 @@ module fdm_pktfifo
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign s_run_o      = s_snap.run;
-  assign s_stall_o    = s_snap.stall;
+  // Waiting for the flush after s_rstn: packets are dropped (not running, drop policy)
+  // whatever the policy, as the rest of a cut packet would otherwise frame as a new one.
+  assign s_run_o      = s_snap.run && !s_wait_flush_q;
+  assign s_stall_o    = s_snap.stall && !s_wait_flush_q;
   assign s_runt_min_o = s_snap.runt_min;
   assign s_idle_gap_o = s_snap.idle_gap;
 

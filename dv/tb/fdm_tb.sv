@@ -155,7 +155,8 @@ module fdm_tb
   // Flops start from random values; hold the RTL assertions off until the block reset
   // has been applied and released once.
   initial $assertoff;
-  always @(posedge aresetn) $asserton;
+  // A random initial 1 on aresetn reads as an edge at time 0: skip that one.
+  always @(posedge aresetn) if ($time > 0) $asserton;
 
   logic [7:0]        ch_clk;
   logic [7:0]        ch_rstn;
