@@ -264,13 +264,14 @@ All resets are active low, asserted asynchronously and de-asserted through
 A soft reset started by ``wb_rstn`` or ``s_rstn[i]`` waits, after its drain, for
 that reset to be released before it flushes. Its end toggles ``rst_done`` in the
 status snapshot, and the control domain then clears enable and TAIL as it does for
-a requested soft reset.
+a requested soft reset. After ``s_rstn[i]`` the stream side drops every packet (not
+running, drop policy, whatever CTRL says) until that flush reaches it, so the rest
+of a cut packet never frames as a new one (``fdm_pktfifo``).
 
 Each reset input is held for at least three cycles of the slowest clock, with all
 clocks running: ``core_up``, ``wb_up`` and ``s_up[i]`` are
 two-flop samples of the raw reset in another domain and must see the pulse. The
-stream source is reset with ``s_rstn[i]``; TREADY reads high while the skid is in
-reset.
+stream source is reset with ``s_rstn[i]``; TREADY is a flop that is low in reset.
 
 Descriptors and completion records
 ----------------------------------
@@ -410,7 +411,7 @@ Containment rules
 * Stream faults, descriptor faults and B or R errors halt or flag only their own
   channel; a HALTED channel discards so its FIFO cannot back up for ever.
 * A B or R on an ID with nothing outstanding is consumed, frees nothing and sets a
-  GLB_ERR bit; a wrong RLAST retires the read with RD_LAST.
+  GLB_ERR bit; reads retire by beat count, and RLAST on the wrong beat is RD_LAST.
 * VALID and payload hold until READY on every master channel (asserted).
 
 Register map
@@ -490,13 +491,10 @@ ERR, with no effect:
 
 * unmapped: global 0x020-0x0FF, channel offsets 0x4C-0x7F, pages past channel N-1,
   or an address not a multiple of 4;
-* a write to ID, VERSION, CAPS0, CAPS1 or GLB_ERR (see below);
 * a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above);
 * a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending.
 
-Writes to the read-only registers of a channel page are acknowledged and ignored.
-The global page still answers them with ERR (``fdm_wb``); ACK and ignore is the
-intended rule for both pages, and ``top_regs::reset_values_and_access`` expects it.
+Writes to read-only registers, on either page, are acknowledged and ignored.
 
 Interrupts: the completion bit of a channel sets when the completions (HEAD
 advances) since its last interrupt reach IRQ_COUNT, or when the oldest of them has
@@ -583,13 +581,13 @@ lists tests; it records no results.
    * - record AW within 64 cycles of the packet's last B
      - ``top_bench::latency``, ``latency_awready_backpressure``
    * - ``wb_rstn`` under traffic with the master checked; ``aresetn`` during a Wishbone cycle (R4)
-     - not yet written
+     - ``top_reset::control_reset_under_traffic``, ``block_reset_during_wishbone_cycle``
    * - ``s_rstn[i]`` under traffic at the top level; other channels lose nothing (R3)
-     - not yet written
-   * - soft reset of a streaming channel mid-packet; poll and re-arm at once; no spurious interrupt (R16, R17)
-     - not yet written
+     - ``top_reset::stream_reset_under_traffic``; ``unit_pkt::frame_reset_discards_until_flush``
+   * - soft reset with writes in flight mid-packet; poll and re-arm at once; no spurious interrupt (R15, R16, R17)
+     - ``top_reset::soft_reset_with_writes_in_flight``
    * - random fault injection on all channels: zero bytes outside posted buffers
-     - not yet written
+     - ``top_contain::containment``
    * - WRR share by weight
      - not yet written
 
@@ -622,7 +620,7 @@ all slots taken                     fdm_burst          ``used = WrSlots``       
 fill grant                          fdm_burst_arb      grant outside the turn while owner refills  planned
 poison slot entered                 fdm_desc           reject or R error enters a slot             planned
 entry behind poison                 fdm_desc           valid read entering after a poison          planned
-early RLAST                         fdm_desc           read retired by RLAST on beat 0 (min)       planned
+early RLAST                         fdm_desc           RLAST on beat 0 of a two-beat read (min)    planned
 R interleaved                       fdm_desc           beats of two IDs alternate (min)            planned
 fetch window full                   fdm_desc           fetch - HEAD = ring size, TAIL ahead        planned
 error while DRAINING                fdm_chctl          cause recorded after the drain began        planned
