@@ -132,7 +132,7 @@ module fdm_burst
   logic                any_grant;
   logic [  ChBits-1:0] gnt_ch;
 
-  assign rec_ready_o = rec_ok_q && !rec_full;
+  assign rec_ready_o = rec_ok_q;  // the record data queue has a slot's worth of entries
   assign rec_grant = rec_valid_i && rec_ready_o;
   assign any_grant = rec_grant || data_grant;
   assign slot_dec = slot_free_i && (used_q != '0);
@@ -357,6 +357,9 @@ module fdm_burst
     data_grant |-> int'(used_q) < Cfg.WrSlots - Cfg.CplReserve);
   a_aw_no_overflow :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) any_grant |-> !awq_full);
+  // Records queued for W are writes in flight, so a free slot means a free record entry.
+  a_rec_room :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) rec_ok_q |-> !rec_full);
   a_one_grant :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(rec_grant && data_grant));
   a_rec_aligned :

@@ -37,7 +37,9 @@ module fdm_burst_w
 );
 
   localparam int unsigned TagDepth = Cfg.WrSlots;  // entries <= writes in flight
-  localparam int unsigned RecDepth = (Cfg.WrSlots < 4) ? Cfg.WrSlots : 4;
+  // A record's beat waits behind every W granted before it; one entry per write slot
+  // keeps a granted record from ever blocking the next one.
+  localparam int unsigned RecDepth = Cfg.WrSlots;
   localparam int unsigned RecBeats = RecBits / DataBits;
   localparam int unsigned RecSelBits = (RecBeats > 1) ? $clog2(RecBeats) : 1;
   // Reads in flight (2) + one beat in the FIFO keeps W streaming at one beat per cycle.

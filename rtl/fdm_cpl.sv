@@ -273,28 +273,38 @@ module fdm_cpl
   end
 
   // ---------------------------------------------------------------------------
-  // Record requests: round-robin pick of a channel with a record due, RAM read, then
-  // the registered request. One read in flight; the request register is free when it
-  // lands, so a record leaves every two cycles when eight meet.
+  // Record requests: round-robin pick of a channel with a record due, RAM read, then a
+  // two-entry request queue. A read issues while the queue and the read in flight hold
+  // fewer than two after this cycle's grant, so records leave one per cycle when
+  // several are due.
   // ---------------------------------------------------------------------------
-  logic [   NumCh-1:0] rec_due;
-  logic                pick_valid;
-  logic [  ChBits-1:0] pick_ch;
-  logic [  ChBits-1:0] rr_last_q;
-  logic                rd_issue;
-  logic                rd_valid_q;
-  logic [  ChBits-1:0] rd_ch_q;
-  logic                rec_valid_q;
-  logic [  ChBits-1:0] rec_ch_q;
-  logic [AddrBits-1:0] rec_addr_q;
-  logic [ RecBits-1:0] rec_data_q;
+  localparam int unsigned RecQDepth = 2;
+
+  typedef struct packed {
+    logic [ChBits-1:0]   ch;
+    logic [AddrBits-1:0] addr;
+    logic [RecBits-1:0]  data;
+  } rec_ent_t;
+
+  logic     [    NumCh-1:0] rec_due;
+  logic                     pick_valid;
+  logic     [   ChBits-1:0] pick_ch;
+  logic     [   ChBits-1:0] rr_last_q;
+  logic                     rd_issue;
+  logic                     rd_valid_q;
+  logic     [   ChBits-1:0] rd_ch_q;
+  logic     [RecQDepth-1:0] recq_valid_q;  // compacted: entry 1 only behind entry 0
+  rec_ent_t [RecQDepth-1:0] recq_q;
+  logic                     rec_grant;
+  logic                     recq_room;
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_rec_due
     // Registered state only: a read issued as the channel starts draining is dropped.
     assign rec_due[i] = (done_q[i] != '0) && (ch_state_o[i] != StDraining) && !flush[i];
     assign rd_issue_ch[i] = rd_issue && (pick_ch == ChBits'(i));
     assign rec_busy[i]    = (rd_valid_q && (rd_ch_q == ChBits'(i))) ||
-                            (rec_valid_q && (rec_ch_q == ChBits'(i)));
+                            (recq_valid_q[0] && (recq_q[0].ch == ChBits'(i))) ||
+                            (recq_valid_q[1] && (recq_q[1].ch == ChBits'(i)));
   end
 
   // Lowest channel with a record due after the last one served, else the lowest overall.
@@ -309,13 +319,16 @@ module fdm_cpl
     end
   end
 
-  assign rd_issue  = pick_valid && !rd_valid_q && (!rec_valid_q || rec_ready_i);
+  assign rec_grant = recq_valid_q[0] && rec_ready_i;
+  // Queue plus read in flight stays at most two (entry 1 implies entry 0).
+  assign recq_room = !(recq_valid_q[1] || (recq_valid_q[0] && rd_valid_q)) || rec_grant;
+  assign rd_issue  = pick_valid && recq_room;
   assign ram_re    = rd_issue;
   assign ram_raddr = {pick_ch, pkt_rd_q[pick_ch][PktPtrBits-1:0]};
 
   pkt_info_t        rd_info;
   logic      [31:0] rec_status;
-  logic             rec_load;
+  rec_ent_t         rd_ent;
 
   assign rd_info = pkt_info_t'(ram_rdata[InfoBits-1:0]);
 
@@ -323,40 +336,58 @@ module fdm_cpl
     rec_status               = '0;  // OWN (bit 31) = 0: the slot goes back to software
     rec_status[RecDoneBit]   = 1'b1;
     rec_status[FlagBits-1:0] = rd_info.flags;
+    rd_ent.ch                = rd_ch_q;
+    rd_ent.addr              = {rd_info.addr, RecAlign'(0)};
+    rd_ent.data              = {rec_status, rd_info.bytes, rd_info.ts};
   end
 
-  // A record of a channel that starts draining is dropped, loaded or waiting.
-  assign rec_load = rd_valid_q && !rec_drop[rd_ch_q];
+  // Entries that stay: not granted, and their channel not starting to drain (a draining
+  // channel's records are dropped, queued or landing).
+  logic     keep0;
+  logic     keep1;
+  logic     land;
+  rec_ent_t recq0_d;
+  rec_ent_t recq1_d;
+  logic     recq0_load;
+  logic     recq1_load;
+
+  assign keep0 = recq_valid_q[0] && !rec_ready_i && !rec_drop[recq_q[0].ch];
+  assign keep1 = recq_valid_q[1] && !rec_drop[recq_q[1].ch];
+  assign land  = rd_valid_q && !rec_drop[rd_ch_q];
+
+  always_comb begin
+    recq0_load = !keep0;
+    recq0_d    = keep1 ? recq_q[1] : rd_ent;
+    recq1_load = !(keep0 && keep1);
+    recq1_d    = rd_ent;
+  end
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
-      rr_last_q   <= '0;
-      rd_valid_q  <= 1'b0;
-      rd_ch_q     <= '0;
-      rec_valid_q <= 1'b0;
+      rr_last_q    <= '0;
+      rd_valid_q   <= 1'b0;
+      rd_ch_q      <= '0;
+      recq_valid_q <= '0;
     end else begin
       rd_valid_q <= rd_issue;
       if (rd_issue) begin
         rr_last_q <= pick_ch;
         rd_ch_q   <= pick_ch;
       end
-      if (rec_load) rec_valid_q <= 1'b1;
-      else if (rec_valid_q && (rec_ready_i || rec_drop[rec_ch_q])) rec_valid_q <= 1'b0;
+      recq_valid_q[0] <= keep0 || keep1 || land;
+      recq_valid_q[1] <= (keep0 && (keep1 || land)) || (keep1 && land);
     end
   end
 
   always_ff @(posedge aclk_i) begin
-    if (rec_load) begin
-      rec_ch_q   <= rd_ch_q;
-      rec_addr_q <= {rd_info.addr, RecAlign'(0)};
-      rec_data_q <= {rec_status, rd_info.bytes, rd_info.ts};
-    end
+    if (recq0_load) recq_q[0] <= recq0_d;
+    if (recq1_load) recq_q[1] <= recq1_d;
   end
 
-  assign rec_valid_o = rec_valid_q;
-  assign rec_ch_o    = rec_ch_q;
-  assign rec_addr_o  = rec_addr_q;
-  assign rec_data_o  = rec_data_q;
+  assign rec_valid_o = recq_valid_q[0];
+  assign rec_ch_o    = recq_q[0].ch;
+  assign rec_addr_o  = recq_q[0].addr;
+  assign rec_data_o  = recq_q[0].data;
 
   // ---------------------------------------------------------------------------
   // Slot return and global status
@@ -394,19 +425,21 @@ module fdm_cpl
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) $onehot0(b_pop));
   a_rec_stable :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    rec_valid_q && !rec_ready_i && !rec_drop[rec_ch_q] |=>
-      rec_valid_q && $stable(
-      rec_ch_q
-  ) && $stable(
-      rec_addr_q
-  ) && $stable(
-      rec_data_q
+    recq_valid_q[0] && !rec_ready_i && !rec_drop[recq_q[0].ch] |=>
+      recq_valid_q[0] && $stable(
+      recq_q[0]
   ));
-  a_no_rec_in_draining :
+  for (genvar k = 0; k < RecQDepth; k++) begin : gen_recq_asserts
+    a_no_rec_in_draining :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      recq_valid_q[k] |-> ch_state_o[recq_q[k].ch] != StDraining);
+  end
+  // Queue compacted; queue plus read in flight never above its depth.
+  a_recq_bound :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    rec_valid_q |-> ch_state_o[rec_ch_q] != StDraining);
-  a_rec_load_free :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) rd_valid_q |-> !rec_valid_q);
+    recq_valid_q[1] |-> recq_valid_q[0] && !rd_valid_q);
+  a_recq_no_overflow :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(keep0 && keep1 && land));
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_pkt_asserts
     a_pkt_no_overflow :

@@ -18,7 +18,8 @@ async def send_all(env, ch, packets):
 @cocotb.test()
 async def throughput(dut):
     """Every channel streams 1,500-byte packets, a beat every stream cycle, drop policy,
-    100-cycle write-response latency: no packet may be dropped."""
+    100-cycle write-response latency: no packet may be dropped, and every record meets the
+    latency target under this load too."""
     env = FdmEnv(dut, test_seed(7707), mem_args={"b_latency": (100, 100)}, bus_log=True,
                  max_cycles=600_000)
     await env.start()
@@ -42,11 +43,15 @@ async def throughput(dut):
     lat = env.log.record_latencies(env)
     cocotb.log.info(
         "BENCH throughput cfg=%s dropped=%d packets=%d w_util=%.3f w_cycles=%d bursts=%d "
-        "idle_between_bursts_mean=%.2f idle_between_bursts_max=%d rec_latency_max=%s",
+        "idle_between_bursts_mean=%.2f idle_between_bursts_max=%d rec_latency_max=%s "
+        "rec_latency_target=%d",
         cfg.name, dropped, cfg.num_ch * PACKETS, w_util, span, bursts,
         sum(gaps) / len(gaps) if gaps else 0.0, max(gaps) if gaps else 0,
-        max(lat) if lat else "n/a")
+        max(lat) if lat else "n/a", LATENCY_TARGET)
     assert dropped == 0, f"{dropped} packets dropped, target 0"
+    assert lat, "no completion record seen on the bus"
+    assert max(lat) <= LATENCY_TARGET, \
+        f"record AW {max(lat)} cycles after the last data B, target {LATENCY_TARGET}"
     await env.check()
 
 
