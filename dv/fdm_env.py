@@ -344,6 +344,25 @@ class FdmEnv:
                 f"ch{ch} {name} <= {value:#x}: reads {got}, model expects {readback:#x}"
         return err
 
+    async def check_counters(self, ch, where, timeout_ns=5000, poll_ns=400):
+        """All six counters over Wishbone against the model, which must know them exactly;
+        they cross from the stream domain through a resampling synchronizer, so give them
+        a moment to arrive."""
+        bounds = self.model.counter_bounds(ch)
+        waited = 0
+        while True:
+            got = {name: await self.ch_read(ch, "CNT_" + name) for name in bounds}
+            bad = {name: (got[name], lo, hi) for name, (lo, hi) in bounds.items()
+                   if not lo <= got[name] <= hi}
+            if not bad:
+                break
+            assert waited < timeout_ns, f"{where}: ch{ch} counters (read, model lo, hi): {bad}"
+            await Timer(poll_ns, unit="ns")
+            waited += poll_ns
+        for name, (lo, hi) in bounds.items():
+            assert lo == hi, f"{where}: ch{ch} CNT_{name} model uncertain {lo}..{hi}"
+        cocotb.log.info("%s: ch%d counters %s", where, ch, got)
+
     async def ch_read(self, ch, name):
         value, err = await self.bus.read(ch_reg(ch, name))
         assert not err, f"ch{ch} {name}: read got ERR"

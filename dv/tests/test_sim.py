@@ -13,10 +13,11 @@ DV = ROOT / "dv"
 TESTS = DV / "tests"
 SIM_SEED = 7  # Verilator's random initial state
 
-def discover_modules():
-    """Every dv/tests/top_*.py module; a line `FDM_CONFIGS = ("min",)` limits its configurations."""
+def discover_modules(prefix="top_"):
+    """Every dv/tests/<prefix>*.py module; a line `FDM_CONFIGS = ("min",)` limits its
+    configurations."""
     modules = {}
-    for path in sorted(TESTS.glob("top_*.py")):
+    for path in sorted(TESTS.glob(f"{prefix}*.py")):
         match = re.search(r"^FDM_CONFIGS\s*=\s*\(([^)]*)\)", path.read_text(), re.M)
         configs = tuple(re.findall(r"[\"'](\w+)[\"']", match.group(1))) if match else ("main", "min")
         modules[path.stem] = configs
@@ -71,21 +72,29 @@ def build(cfg):
 CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES]
 
 
-@pytest.mark.parametrize("cfg,module", CASES, ids=[f"{c}-{m}" for c, m in CASES])
-def test_top(cfg, module):
+def skip_unless_selected(cfg, module, modules):
     if cfg not in cfgs():
         pytest.skip(f"configuration {cfg} not selected by FDM_CFGS")
-    if cfg not in MODULES[module]:
-        pytest.skip(f"{module} applies to robot-{'/'.join(MODULES[module])} only")
-    runner = build(cfg)
+    if cfg not in modules[module]:
+        pytest.skip(f"{module} applies to robot-{'/'.join(modules[module])} only")
+
+
+def run_module(runner, cfg, module, top, build_dir):
+    """Run one cocotb module on a built testbench; a failing cocotb test fails the item."""
     for path in (str(DV), str(TESTS)):
         if path not in sys.path:
             sys.path.insert(0, path)
     runner.test(
         test_module=module,
-        hdl_toplevel="fdm_tb",
-        test_dir=ROOT / "build" / f"sim_{cfg}" / module,
+        hdl_toplevel=top,
+        test_dir=build_dir / module,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
         extra_env={"FDM_CFG": cfg},
         timescale=("1ns", "1ps"),
     )
+
+
+@pytest.mark.parametrize("cfg,module", CASES, ids=[f"{c}-{m}" for c, m in CASES])
+def test_top(cfg, module):
+    skip_unless_selected(cfg, module, MODULES)
+    run_module(build(cfg), cfg, module, "fdm_tb", ROOT / "build" / f"sim_{cfg}")

@@ -33,25 +33,6 @@ async def wait_head(env, ch, timeout_ns=100_000):
         waited += POLL_NS * 2
 
 
-async def check_counters(env, ch, where, timeout_ns=5000):
-    """All six counters over Wishbone against the model; they cross from the stream domain
-    through a resampling synchronizer, so give them a moment to arrive."""
-    bounds = env.model.counter_bounds(ch)
-    waited = 0
-    while True:
-        got = {name: await env.ch_read(ch, "CNT_" + name) for name in bounds}
-        bad = {name: (got[name], lo, hi) for name, (lo, hi) in bounds.items()
-               if not lo <= got[name] <= hi}
-        if not bad:
-            break
-        assert waited < timeout_ns, f"{where}: ch{ch} counters (read, model lo, hi): {bad}"
-        await Timer(POLL_NS * 2, unit="ns")
-        waited += POLL_NS * 2
-    for name, (lo, hi) in bounds.items():
-        assert lo == hi, f"{where}: ch{ch} CNT_{name} model uncertain {lo}..{hi}"
-    cocotb.log.info("%s: ch%d counters %s", where, ch, got)
-
-
 def withdraw_from(beats, first, step, cycles=2):
     """Withdraw TVALID on every step-th beat from `first` on, wherever one is stalled."""
     for k in range(first, len(beats), step):
@@ -107,7 +88,7 @@ async def withdraw_while_fifo_full(dut):
     assert len(records) == 3 and all(r["flags"] & Flag.PROTO for r in records[:2]), \
         f"the monitor did not see the violations: {records}"
     await env.check()
-    await check_counters(env, 0, "end")
+    await env.check_counters(0, "end")
 
 
 # ------------------------------------------------------------------ no descriptor
@@ -141,7 +122,7 @@ async def withdraw_while_waiting_for_descriptor(dut):
         await env.write_tail(0)
         await src.wait()
         await wait_head(env, 0)
-        await check_counters(env, 0, f"after the {fault or 'clean'} packet")
+        await env.check_counters(0, f"after the {fault or 'clean'} packet")
     flags = [r["flags"] for r in env.model.records(0)]
     assert flags == [Flag.PROTO, Flag.PROTO, 0], f"monitor saw flags {flags}"
     await env.check()
@@ -210,7 +191,7 @@ async def error_kinds_one_channel(dut):
         if name.startswith("no_tlast"):
             await Timer(200, unit="ns")
     await wait_head(env, bad)
-    await check_counters(env, bad, "after the framing errors")
+    await env.check_counters(bad, "after the framing errors")
 
     # PROTO needs a stall: send into an empty ring, then post the descriptor
     for fault, n in (("withdraw", 64), ("change", 40)):
@@ -238,7 +219,7 @@ async def error_kinds_one_channel(dut):
     assert flags == want, f"stimulus did not produce the intended packets: {flags}"
     await env.check()
     for ch in range(cfg.num_ch):
-        await check_counters(env, ch, "end")
+        await env.check_counters(ch, "end")
 
 
 async def send_clean(env, ch, lengths):
@@ -288,4 +269,4 @@ async def random_faults_under_backpressure(dut):
                     src.faults, src.stalls, env.model.counters(bad))
     await env.check()
     for ch in [bad] + clean:
-        await check_counters(env, ch, "end")
+        await env.check_counters(ch, "end")

@@ -28,25 +28,6 @@ async def wait_head(env, ch, target=None, timeout_ns=100_000):
         waited += POLL_NS
 
 
-async def check_counters(env, ch, where, timeout_ns=5000):
-    """All six counters over Wishbone against the model; they cross from the stream domain
-    through a resampling synchronizer, so give them a moment to arrive."""
-    bounds = env.model.counter_bounds(ch)
-    waited = 0
-    while True:
-        got = {name: await env.ch_read(ch, "CNT_" + name) for name in bounds}
-        bad = {name: (got[name], lo, hi) for name, (lo, hi) in bounds.items()
-               if not lo <= got[name] <= hi}
-        if not bad:
-            break
-        assert waited < timeout_ns, f"{where}: ch{ch} counters (read, model lo, hi): {bad}"
-        await Timer(POLL_NS, unit="ns")
-        waited += POLL_NS
-    for name, (lo, hi) in bounds.items():
-        assert lo == hi, f"{where}: ch{ch} CNT_{name} model uncertain {lo}..{hi}"
-    cocotb.log.info("%s: ch%d counters %s", where, ch, got)
-
-
 async def set_enable(env, ch, enable):
     ctrl = env.ctrl[ch] | CTRL_ENABLE if enable else env.ctrl[ch] & ~CTRL_ENABLE
     env.ctrl[ch] = ctrl
@@ -94,7 +75,7 @@ async def drop_policy(dut):
 
     await send_all(env, ch, [64, 5, 0])          # ring empty from the start
     await Timer(SNAPSHOT_NS, unit="ns")
-    await check_counters(env, ch, "dropped before any descriptor")
+    await env.check_counters(ch, "dropped before any descriptor")
 
     for step in range(3):                       # 12 descriptors through a ring of 8
         lengths = lengths_for(env, 4)
@@ -103,7 +84,7 @@ async def drop_policy(dut):
         await wait_head(env, ch)
         await send_all(env, ch, lengths_for(env, 2 + step))   # ring empty again: dropped
         await Timer(SNAPSHOT_NS, unit="ns")
-        await check_counters(env, ch, f"round {step}")
+        await env.check_counters(ch, f"round {step}")
 
     lengths = lengths_for(env, 4)               # four tokens held across a pause
     await post(env, ch, lengths)
@@ -112,14 +93,14 @@ async def drop_policy(dut):
     await set_enable(env, ch, False)
     await send_all(env, ch, lengths_for(env, 3))
     await Timer(SNAPSHOT_NS, unit="ns")
-    await check_counters(env, ch, "paused")
+    await env.check_counters(ch, "paused")
     assert await env.ch_read(ch, "HEAD") == env.model.head(ch)
     await set_enable(env, ch, True)
     await send_all(env, ch, lengths[2:])
     drops = env.model.counters(ch)["DROP_NODESC"]
     assert drops == 3 + 2 + 3 + 4 + 3, f"model counts {drops} drops"
     await env.check()
-    await check_counters(env, ch, "end")
+    await env.check_counters(ch, "end")
 
 
 @cocotb.test()
@@ -149,7 +130,7 @@ async def stall_policy(dut):
         assert not sender.done(), "stalled packets were accepted with no descriptor"
         assert await env.ch_read(ch, "HEAD") == env.model.head(ch)
         assert env.model.pending(ch) == 0
-        await check_counters(env, ch, f"round {round_} holding")
+        await env.check_counters(ch, f"round {round_} holding")
         target = env.model.head(ch) + 2
         await post(env, ch, lengths[2:4])       # two more, then the rest
         await wait_head(env, ch, target)
@@ -158,7 +139,7 @@ async def stall_policy(dut):
         await post(env, ch, lengths[4:])
         await sender
         await wait_head(env, ch)
-        await check_counters(env, ch, f"round {round_} delivered")
+        await env.check_counters(ch, f"round {round_} delivered")
 
     lengths = lengths_for(env, 3)               # held across a pause, with tokens
     await post(env, ch, lengths)
@@ -184,4 +165,4 @@ async def stall_policy(dut):
     assert env.model.head(ch) == 18
     await env.check()
     for i in (ch, other):
-        await check_counters(env, i, "end")
+        await env.check_counters(i, "end")
