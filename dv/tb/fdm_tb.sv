@@ -6,6 +6,27 @@
 `else
 `define FDM_TB_DATAW 128
 `endif
+// One stream port set, named s<i>_* for cocotbext-axi, and its mapping onto the arrays.
+`define FDM_TB_STREAM_PORTS(i) \
+  input  logic        s``i``_clk, \
+  input  logic        s``i``_rstn, \
+  input  logic [31:0] s``i``_axis_tdata, \
+  input  logic [3:0]  s``i``_axis_tkeep, \
+  input  logic        s``i``_axis_tlast, \
+  input  logic        s``i``_axis_tvalid, \
+  output logic        s``i``_axis_tready, \
+  output logic [63:0] s``i``_ts,
+
+`define FDM_TB_STREAM_MAP(i) \
+  assign ch_clk[i]    = s``i``_clk; \
+  assign ch_rstn[i]   = s``i``_rstn; \
+  assign ch_tdata[i]  = s``i``_axis_tdata; \
+  assign ch_tkeep[i]  = s``i``_axis_tkeep; \
+  assign ch_tlast[i]  = s``i``_axis_tlast; \
+  assign ch_tvalid[i] = s``i``_axis_tvalid; \
+  assign s``i``_axis_tready = ch_tready[i]; \
+  assign s``i``_ts = ch_ts[i];
+
 module fdm_tb
   import fdm_pkg::*;
 (
@@ -50,70 +71,14 @@ module fdm_tb
   input  logic         m_axi_rvalid,
   output logic         m_axi_rready,
   // AXI4-Stream slaves; s<i>_ts is the time base the testbench drives into s_ts
-  input  logic        s0_clk,
-  input  logic        s0_rstn,
-  input  logic [31:0] s0_axis_tdata,
-  input  logic [3:0]  s0_axis_tkeep,
-  input  logic        s0_axis_tlast,
-  input  logic        s0_axis_tvalid,
-  output logic        s0_axis_tready,
-  output logic [63:0] s0_ts,
-  input  logic        s1_clk,
-  input  logic        s1_rstn,
-  input  logic [31:0] s1_axis_tdata,
-  input  logic [3:0]  s1_axis_tkeep,
-  input  logic        s1_axis_tlast,
-  input  logic        s1_axis_tvalid,
-  output logic        s1_axis_tready,
-  output logic [63:0] s1_ts,
-  input  logic        s2_clk,
-  input  logic        s2_rstn,
-  input  logic [31:0] s2_axis_tdata,
-  input  logic [3:0]  s2_axis_tkeep,
-  input  logic        s2_axis_tlast,
-  input  logic        s2_axis_tvalid,
-  output logic        s2_axis_tready,
-  output logic [63:0] s2_ts,
-  input  logic        s3_clk,
-  input  logic        s3_rstn,
-  input  logic [31:0] s3_axis_tdata,
-  input  logic [3:0]  s3_axis_tkeep,
-  input  logic        s3_axis_tlast,
-  input  logic        s3_axis_tvalid,
-  output logic        s3_axis_tready,
-  output logic [63:0] s3_ts,
-  input  logic        s4_clk,
-  input  logic        s4_rstn,
-  input  logic [31:0] s4_axis_tdata,
-  input  logic [3:0]  s4_axis_tkeep,
-  input  logic        s4_axis_tlast,
-  input  logic        s4_axis_tvalid,
-  output logic        s4_axis_tready,
-  output logic [63:0] s4_ts,
-  input  logic        s5_clk,
-  input  logic        s5_rstn,
-  input  logic [31:0] s5_axis_tdata,
-  input  logic [3:0]  s5_axis_tkeep,
-  input  logic        s5_axis_tlast,
-  input  logic        s5_axis_tvalid,
-  output logic        s5_axis_tready,
-  output logic [63:0] s5_ts,
-  input  logic        s6_clk,
-  input  logic        s6_rstn,
-  input  logic [31:0] s6_axis_tdata,
-  input  logic [3:0]  s6_axis_tkeep,
-  input  logic        s6_axis_tlast,
-  input  logic        s6_axis_tvalid,
-  output logic        s6_axis_tready,
-  output logic [63:0] s6_ts,
-  input  logic        s7_clk,
-  input  logic        s7_rstn,
-  input  logic [31:0] s7_axis_tdata,
-  input  logic [3:0]  s7_axis_tkeep,
-  input  logic        s7_axis_tlast,
-  input  logic        s7_axis_tvalid,
-  output logic        s7_axis_tready,
-  output logic [63:0] s7_ts,
+  `FDM_TB_STREAM_PORTS(0)
+  `FDM_TB_STREAM_PORTS(1)
+  `FDM_TB_STREAM_PORTS(2)
+  `FDM_TB_STREAM_PORTS(3)
+  `FDM_TB_STREAM_PORTS(4)
+  `FDM_TB_STREAM_PORTS(5)
+  `FDM_TB_STREAM_PORTS(6)
+  `FDM_TB_STREAM_PORTS(7)
   // Wishbone B4 pipelined
   input  logic         wb_clk,
   input  logic         wb_rstn,
@@ -167,70 +132,14 @@ module fdm_tb
   logic [7:0]        ch_tready;
   logic [7:0][63:0]  ch_ts;
 
-  assign ch_clk[0]    = s0_clk;
-  assign ch_rstn[0]   = s0_rstn;
-  assign ch_tdata[0]  = s0_axis_tdata;
-  assign ch_tkeep[0]  = s0_axis_tkeep;
-  assign ch_tlast[0]  = s0_axis_tlast;
-  assign ch_tvalid[0] = s0_axis_tvalid;
-  assign s0_axis_tready = ch_tready[0];
-  assign s0_ts        = ch_ts[0];
-  assign ch_clk[1]    = s1_clk;
-  assign ch_rstn[1]   = s1_rstn;
-  assign ch_tdata[1]  = s1_axis_tdata;
-  assign ch_tkeep[1]  = s1_axis_tkeep;
-  assign ch_tlast[1]  = s1_axis_tlast;
-  assign ch_tvalid[1] = s1_axis_tvalid;
-  assign s1_axis_tready = ch_tready[1];
-  assign s1_ts        = ch_ts[1];
-  assign ch_clk[2]    = s2_clk;
-  assign ch_rstn[2]   = s2_rstn;
-  assign ch_tdata[2]  = s2_axis_tdata;
-  assign ch_tkeep[2]  = s2_axis_tkeep;
-  assign ch_tlast[2]  = s2_axis_tlast;
-  assign ch_tvalid[2] = s2_axis_tvalid;
-  assign s2_axis_tready = ch_tready[2];
-  assign s2_ts        = ch_ts[2];
-  assign ch_clk[3]    = s3_clk;
-  assign ch_rstn[3]   = s3_rstn;
-  assign ch_tdata[3]  = s3_axis_tdata;
-  assign ch_tkeep[3]  = s3_axis_tkeep;
-  assign ch_tlast[3]  = s3_axis_tlast;
-  assign ch_tvalid[3] = s3_axis_tvalid;
-  assign s3_axis_tready = ch_tready[3];
-  assign s3_ts        = ch_ts[3];
-  assign ch_clk[4]    = s4_clk;
-  assign ch_rstn[4]   = s4_rstn;
-  assign ch_tdata[4]  = s4_axis_tdata;
-  assign ch_tkeep[4]  = s4_axis_tkeep;
-  assign ch_tlast[4]  = s4_axis_tlast;
-  assign ch_tvalid[4] = s4_axis_tvalid;
-  assign s4_axis_tready = ch_tready[4];
-  assign s4_ts        = ch_ts[4];
-  assign ch_clk[5]    = s5_clk;
-  assign ch_rstn[5]   = s5_rstn;
-  assign ch_tdata[5]  = s5_axis_tdata;
-  assign ch_tkeep[5]  = s5_axis_tkeep;
-  assign ch_tlast[5]  = s5_axis_tlast;
-  assign ch_tvalid[5] = s5_axis_tvalid;
-  assign s5_axis_tready = ch_tready[5];
-  assign s5_ts        = ch_ts[5];
-  assign ch_clk[6]    = s6_clk;
-  assign ch_rstn[6]   = s6_rstn;
-  assign ch_tdata[6]  = s6_axis_tdata;
-  assign ch_tkeep[6]  = s6_axis_tkeep;
-  assign ch_tlast[6]  = s6_axis_tlast;
-  assign ch_tvalid[6] = s6_axis_tvalid;
-  assign s6_axis_tready = ch_tready[6];
-  assign s6_ts        = ch_ts[6];
-  assign ch_clk[7]    = s7_clk;
-  assign ch_rstn[7]   = s7_rstn;
-  assign ch_tdata[7]  = s7_axis_tdata;
-  assign ch_tkeep[7]  = s7_axis_tkeep;
-  assign ch_tlast[7]  = s7_axis_tlast;
-  assign ch_tvalid[7] = s7_axis_tvalid;
-  assign s7_axis_tready = ch_tready[7];
-  assign s7_ts        = ch_ts[7];
+  `FDM_TB_STREAM_MAP(0)
+  `FDM_TB_STREAM_MAP(1)
+  `FDM_TB_STREAM_MAP(2)
+  `FDM_TB_STREAM_MAP(3)
+  `FDM_TB_STREAM_MAP(4)
+  `FDM_TB_STREAM_MAP(5)
+  `FDM_TB_STREAM_MAP(6)
+  `FDM_TB_STREAM_MAP(7)
 
   // Free-running time base per stream clock, the source of every time stamp.
   for (genvar i = 0; i < 8; i++) begin : gen_ts
