@@ -1,6 +1,6 @@
 """Unit tests of fdm_ingress with fdm_pktfifo (fdm_pkt_tb). The core side is emulated as the
 interface contract describes it; expected rows, status and counters come from the packet
-rules of the specification (architecture, "Packet path"), applied to what the input monitor saw."""
+rules of the block specification ("Packet path"), applied to what the input monitor saw."""
 import itertools
 import random
 from collections import deque
@@ -658,7 +658,7 @@ async def frame_reset_mid_traffic(dut):
 
 @cocotb.test(timeout_time=3, timeout_unit="ms")
 async def frame_reset_discards_until_flush(dut):
-    """After s_rstn the stream side discards until the flush completes (architecture, reset
+    """After s_rstn the stream side discards until the flush completes (block specification, reset
     table): the rest of the cut packet, framed as a new one, gets no rows or status."""
     await frame_reset_trials(dut, 2502, rest_before_flush=True)
 

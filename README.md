@@ -70,7 +70,22 @@ Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` check
 
 ## Measured results
 
-MEASURED_RESULTS
+Figures from fixed-seed runs; each line names the target that measured it.
+
+| figure | robot-main | robot-min | target | measured by |
+|---|---|---|---|---|
+| packets dropped, all channels streaming 1,500-byte packets at a beat per stream cycle, 100-cycle B latency, 50 packets per channel | 0 of 400 | 0 of 100 | 0 | `make test` (`top_bench.throughput`) |
+| W-channel utilisation in that run | 0.810 | 0.405 | (offered 0.82 / 0.41) | `make test` (`top_bench.throughput`) |
+| idle W cycles between bursts in that run, mean / max | 3.07 / 46 | 38.3 / 104 | - | `make test` (`top_bench.throughput`) |
+| record AW after the packet's last data B, max cycles: full load / light load / light load with 50 % AWREADY back-pressure | 9 / 6 / 9 | 6 / 6 / 8 | <= 64 | `make test` (`top_bench.throughput`, `latency`, `latency_awready_backpressure`) |
+| bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 161 / 120 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
+| writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
+| `make test`: 114 passed, 1 skipped (a robot-min-only module), wall time on 2 cores | 10 min 0 s | | ~10 min | `make test` under `taskset -c 0,1` |
+| cells / area / fakeregfile_128x64 macros | 176,784 / 36,229 um^2 / 38 | not run | - | `make synth` |
+| worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.628 / +3.042 / +5.905 / +0.713 ns | not run | >= 0 | `make synth` |
+
+The benchmark lines are printed as `BENCH ...` and the synthesis summary as `SYNTH ...`;
+a benchmark that misses its target fails.
 
 ## Known issues
 
