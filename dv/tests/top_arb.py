@@ -1,0 +1,221 @@
+"""Arbitration share by weight with write slots the bottleneck, and W streaming granted
+bursts back to back once WREADY is released."""
+import cocotb
+from cocotb.triggers import RisingEdge, Timer
+
+from fdm_cfg import DEF_MAX_BURST
+from fdm_env import ACLK_NS, S_CLK_NS, FdmEnv, test_seed
+
+B_LATENCY = (20, 20)   # fixed, so B returns one per burst and slots free one at a time
+STREAM_LOAD = 0.85     # heaviest channel's W share against its stream rate
+STREAM_RATE = 4 / S_CLK_NS   # bytes per ns, one 32-bit beat per s_clk
+
+
+def w_stall_for(cfg, weights):
+    """WREADY low probability that gives the heaviest channel STREAM_LOAD of its stream
+    rate: W stays the bottleneck and every FIFO stays full."""
+    share = max(weights) / sum(weights)
+    w_rate = cfg.beat_bytes / ACLK_NS
+    return 1.0 - STREAM_LOAD * STREAM_RATE / (share * w_rate)
+
+
+async def send_all(env, ch, packets):
+    for data in packets:
+        await env.send(ch, data)
+
+
+async def share_run(dut, seed, weights, rounds, label):
+    """Each channel streams one long packet sized to its weight into a 4 KiB-aligned buffer,
+    so every burst is MAX_BURST beats and no packet end (where the publish rule leaves the
+    owner without a request) falls inside the window. WREADY is held low until the FIFOs
+    are full and the data slots taken; from then on a grant happens only when a B frees a
+    slot, long after the owner's sizing pipeline has refilled, so no fill grant occurs.
+
+    Window: data AWs after the release up to the first channel's last one; every channel
+    has work throughout. In steady state the grants cycle through turns of w_i bursts, so
+    in K consecutive grants channel i gets K w_i / S within w_i (a partial turn at either
+    end of the window), S = sum of the weights. Shares of W beats are checked to that."""
+    env = FdmEnv(dut, test_seed(seed), mem_args={"b_latency": B_LATENCY})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    weights = weights[cfg.name]
+    total_weight = sum(weights)
+    burst_beats = DEF_MAX_BURST // cfg.beat_bytes
+    w_stall = w_stall_for(cfg, weights)
+    env.mem.set_backpressure(w=1.0)
+    packets = {}
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=4, weight=weights[ch])
+        length = (rounds * weights[ch] + 4) * DEF_MAX_BURST
+        env.post(ch, env.alloc(length, align=4096), length)
+        await env.write_tail(ch)
+        packets[ch] = [rng.randbytes(length)]
+    await Timer(2000, unit="ns")   # descriptors fetched
+    tasks = [cocotb.start_soon(send_all(env, ch, packets[ch])) for ch in range(cfg.num_ch)]
+    await Timer(int(cfg.fifo_bytes / STREAM_RATE * 1.2) + 1000, unit="ns")   # FIFOs fill
+    held = len(env.mem.aw_log)
+    release = env.mem.cycle
+    env.mem.set_backpressure(w=w_stall)
+    for task in tasks:
+        await task
+    await env.check()
+
+    data = []
+    for aw in env.mem.aw_log:
+        rec_lo, rec_hi = env.record_region(aw["id"])
+        if aw["cycle"] > release and not rec_lo <= aw["addr"] < rec_hi:
+            data.append(aw)
+    last_pos = {}
+    for pos, aw in enumerate(data):
+        last_pos[aw["id"]] = pos
+    assert sorted(last_pos) == list(range(cfg.num_ch)), f"channels seen: {sorted(last_pos)}"
+    window = data[:min(last_pos.values()) + 1]
+    short = [(aw["id"], aw["addr"], aw["len"] + 1) for aw in window
+             if aw["len"] + 1 != burst_beats]
+    grants = [sum(1 for aw in window if aw["id"] == ch) for ch in range(cfg.num_ch)]
+    beats = [sum(aw["len"] + 1 for aw in window if aw["id"] == ch) for ch in range(cfg.num_ch)]
+    total_beats = sum(beats)
+    shares = [b / total_beats for b in beats]
+    expect = [w / total_weight for w in weights]
+    tolerance = [w * burst_beats / total_beats for w in weights]
+    cocotb.log.info(
+        "ARB share cfg=%s case=%s w_stall=%.3f held_aws=%d window_bursts=%d window_beats=%d "
+        "weights=%s grants=%s shares=%s expected=%s tolerance=%s",
+        cfg.name, label, w_stall, held, len(window), total_beats, weights, grants,
+        [round(s, 4) for s in shares], [round(e, 4) for e in expect],
+        [round(t, 4) for t in tolerance])
+    assert len(window) >= 4 * total_weight, f"window of {len(window)} bursts is too short"
+    assert not short, f"bursts not MAX_BURST long in the window: {short[:8]}"
+    bad = [(ch, round(shares[ch], 4), round(expect[ch], 4))
+           for ch in range(cfg.num_ch) if abs(shares[ch] - expect[ch]) > tolerance[ch]]
+    assert not bad, f"W beat share outside weight/sum +- weight bursts: {bad} (ch, got, expected)"
+
+
+@cocotb.test()
+async def wrr_share_by_weight(dut):
+    """Different weights on every channel, up to 8 on robot-main."""
+    await share_run(dut, 8801, {"main": [1, 2, 3, 4, 5, 6, 7, 8], "min": [2, 5]}, 16,
+                    "weighted")
+
+
+@cocotb.test()
+async def wrr_share_equal_weights(dut):
+    """Weight 1 everywhere: plain round robin, equal shares."""
+    await share_run(dut, 8802, {"main": [1] * 8, "min": [1, 1]}, 40, "equal")
+
+
+class WDrain:
+    """Per-aclk count of AW handshakes against WLAST handshakes. Armed at a WREADY release,
+    it counts cycles with WVALID low while a burst whose AW was accepted still owes W
+    beats, up to the first cycle nothing is owed and no AW is offered."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.aw = 0
+        self.wlast = 0
+        self.armed = False
+        self.drained = None
+        self.start = 0
+        self.idle = []          # (cycles since release, bursts owed)
+        self.wready_low = 0
+        self.beats = 0
+        self.bursts = 0
+
+    def arm(self):
+        self.armed = True
+        self.start = self.cycle
+        self.idle = []
+        self.wready_low = self.beats = self.bursts = 0
+        self.drained = None
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.aclk)
+            self.cycle += 1
+            owed = self.aw - self.wlast
+            awvalid = dut.m_axi_awvalid.value == 1
+            wvalid = dut.m_axi_wvalid.value == 1
+            wready = dut.m_axi_wready.value == 1
+            if awvalid and dut.m_axi_awready.value == 1:
+                self.aw += 1
+            last = wvalid and wready and dut.m_axi_wlast.value == 1
+            if last:
+                self.wlast += 1
+            if not self.armed:
+                continue
+            if owed > 0 and not wvalid:
+                self.idle.append((self.cycle - self.start, owed))
+            if wvalid and not wready:
+                self.wready_low += 1
+            if wvalid and wready:
+                self.beats += 1
+                self.bursts += last
+            if self.aw == self.wlast and not awvalid:
+                self.armed = False
+                self.drained = self.cycle - self.start
+
+
+ROUNDS = {
+    # three packets per channel, a quarter FIFO at most each, so a round fits during the hold
+    "aligned": lambda cfg, rng: [cfg.fifo_bytes // 4] * 3,
+    "mixed": lambda cfg, rng: [rng.choice([rng.randint(1, 2 * cfg.beat_bytes),
+                                           rng.randint(1, cfg.fifo_bytes // 4)])
+                               for _ in range(3)],
+}
+
+
+@cocotb.test()
+async def w_back_to_back(dut):
+    """WREADY held low while every channel streams a round of packets that fits its FIFO,
+    so whole bursts wait and the data slots fill; then WREADY is released for good. From
+    then until the bursts accepted on AW are all written, W must never idle. Rounds of
+    MAX_BURST bursts, and of unaligned packets down to one-beat bursts, records between."""
+    env = FdmEnv(dut, test_seed(8803), mem_args={"b_latency": B_LATENCY})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    # AxiRam's AW queue would hold AWREADY low past 8 bursts and hide grants from the count
+    env.mem.ram.write_if.aw_channel.queue_occupancy_limit = -1
+    monitor = WDrain(dut)
+    cocotb.start_soon(monitor.run())
+    data_slots = cfg.wr_slots - cfg.cpl_reserve
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=5)
+    figures = []
+    for name, lengths_of in list(ROUNDS.items()) * 2:
+        env.mem.set_backpressure(w=1.0)
+        tasks = []
+        for ch in range(cfg.num_ch):
+            lengths = lengths_of(cfg, rng)
+            offsets = (0,) if name == "aligned" else range(0, cfg.beat_bytes, 4)
+            await env.post_buffers(ch, [(n + 3) & ~3 for n in lengths], offsets)
+            tasks.append(cocotb.start_soon(
+                send_all(env, ch, [rng.randbytes(n) for n in lengths])))
+        for task in tasks:
+            await task
+        await env.streams_idle()
+        for _ in range(100):
+            if monitor.aw - monitor.wlast >= data_slots:
+                break
+            await Timer(100, unit="ns")
+        await Timer(500, unit="ns")
+        held = monitor.aw - monitor.wlast
+        assert held == data_slots, \
+            f"round {name}: {held} bursts accepted on AW while W was held, {data_slots} data slots"
+        monitor.arm()
+        env.mem.set_backpressure(w=0.0)
+        while monitor.armed:
+            await RisingEdge(dut.aclk)
+        figures.append((name, held, monitor.drained, monitor.bursts, monitor.beats,
+                        len(monitor.idle), monitor.wready_low, monitor.idle[:6]))
+        await env.wait_settled()
+    for name, held, cycles, bursts, beats, idle, wready_low, where in figures:
+        cocotb.log.info(
+            "ARB w_back_to_back cfg=%s round=%s held_bursts=%d drain_cycles=%d bursts=%d "
+            "beats=%d idle_cycles=%d wready_low=%d first_idle=%s",
+            cfg.name, name, held, cycles, bursts, beats, idle, wready_low, where)
+    await env.check()
+    bad = [(name, idle, where) for name, _, _, _, _, idle, _, where in figures if idle]
+    assert not bad, f"W idle while granted bursts were pending (round, cycles, " \
+        f"[(cycles after release, bursts owed)]): {bad}"
