@@ -57,6 +57,7 @@ module fdm_chctl
   logic                      sr_echo_d;
   logic                      rst_done_q;  // toggles at the end of every soft reset
   logic                      rst_done_d;
+  logic                      halt_evt_q;  // toggles on every entry to HALTED
   logic                      need_low_q;  // enable must be seen low before a restart
   logic                      need_low_d;
   logic       [WaitBits-1:0] wait_q;
@@ -208,6 +209,7 @@ module fdm_chctl
       sr_seen_q      <= 1'b0;
       sr_echo_q      <= 1'b0;
       rst_done_q     <= 1'b0;
+      halt_evt_q     <= 1'b0;
       need_low_q     <= 1'b0;
       wait_q         <= '0;
       flush_q        <= 1'b0;
@@ -218,12 +220,15 @@ module fdm_chctl
       poison_idx_q   <= '0;
       overrun_q      <= 1'b0;
     end else begin
-      state_q        <= state_d;
-      cause_q        <= cause_d;
-      err_idx_q      <= err_idx_d;
-      sr_seen_q      <= sr_seen_d;
-      sr_echo_q      <= sr_echo_d;
-      rst_done_q     <= rst_done_d;
+      state_q    <= state_d;
+      cause_q    <= cause_d;
+      err_idx_q  <= err_idx_d;
+      sr_seen_q  <= sr_seen_d;
+      sr_echo_q  <= sr_echo_d;
+      rst_done_q <= rst_done_d;
+      // A halt may last only a few cycles before a reset drains it; the control domain
+      // samples status, so it sees the entry as a toggle, not as a state.
+      if ((state_d == StHalted) && (state_q != StHalted)) halt_evt_q <= !halt_evt_q;
       need_low_q     <= need_low_d;
       wait_q         <= wait_d;
       flush_q        <= flush_d;
@@ -268,6 +273,7 @@ module fdm_chctl
     sts_o.head      = head_q;
     sts_o.sr_echo   = sr_echo_q;
     sts_o.rst_done  = rst_done_q;
+    sts_o.halt_evt  = halt_evt_q;
   end
 
 `ifndef SYNTHESIS

@@ -164,6 +164,7 @@ package fdm_pkg;
     logic [IdxBits-1:0] head;
     logic               sr_echo;    // equals sr_req once that soft reset is done
     logic               rst_done;   // toggles at the end of every soft reset, any source
+    logic               halt_evt;   // toggles on every entry to HALTED
   } fdm_ch_sts_t;
 
   // Block-wide status, core -> control domain (sticky until the block reset).

@@ -74,7 +74,7 @@ module fdm_wb_ch
   logic        [    HalfBits-1:0] irq_count_q;
   logic        [    HalfBits-1:0] irq_time_q;
   logic                           sts_valid_q;  // a status snapshot taken since the core came up
-  fdm_state_e                     prev_state_q;
+  logic                           halt_seen_q;  // last halt_evt toggle acted on
   logic                           err_irq_q;
 
   // Snapshots in this domain
@@ -93,11 +93,15 @@ module fdm_wb_ch
   logic                           wr;
   logic                           sr_request;
   logic                           rebase;
+  logic                           core_drain;
 
   // CTRL.soft_reset reads 1 from the request until the cycle after the echo matches,
   // so enable and TAIL writes are refused until the echo's clears have been applied.
+  // A drain the core started itself (s_rstn, wb_rstn) counts as pending too, from the
+  // first snapshot that shows it: writes then would be undone when it ends.
   assign sr_differs = (sr_req_q != sts.sr_echo);
-  assign sr_pending = sr_differs || sr_wait_q;
+  assign core_drain = sts_valid_q && (sts.state == StDraining);
+  assign sr_pending = sr_differs || sr_wait_q || core_drain;
   assign sr_echo    = sr_wait_q && !sr_differs;
   // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
   // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
@@ -145,7 +149,7 @@ module fdm_wb_ch
     if (we_i) begin
       unique case (off_i)
         // Ring registers only while DISABLED: records in flight use the latched ring.
-        ChRingBaseLo, ChRingBaseHi, ChRingLog2: err_o = !disabled_q;
+        ChRingBaseLo, ChRingBaseHi, ChRingLog2: err_o = !disabled_q || sr_pending;
         ChCtrl: err_o = merged[CtrlEnableBit] && sr_pending;
         ChTail: err_o = sr_pending;
         default: ;
@@ -314,15 +318,23 @@ module fdm_wb_ch
   // since the core came up; until then the coalescer only follows HEAD.
   always_ff @(posedge wb_clk_i or negedge wb_rst_ni) begin
     if (!wb_rst_ni) begin
-      sts_valid_q  <= 1'b0;
-      prev_state_q <= StDisabled;
-      err_irq_q    <= 1'b0;
+      sts_valid_q <= 1'b0;
+      halt_seen_q <= 1'b0;
+      err_irq_q   <= 1'b0;
     end else begin
       if (!core_up_i) sts_valid_q <= 1'b0;
       else if (sts_update) sts_valid_q <= 1'b1;
-      prev_state_q <= sts.state;
-      err_irq_q    <= sts_valid_q && core_up_i && (sts.state == StHalted) &&
-          (prev_state_q != StHalted);
+      // Every entry to HALTED flips halt_evt, so a halt shorter than one snapshot still
+      // raises the error bit. The first snapshot after a reset only re-baselines.
+      err_irq_q <= 1'b0;
+      if (!core_up_i) begin
+        halt_seen_q <= 1'b0;
+      end else if (sts_update && !sts_valid_q) begin
+        halt_seen_q <= sts.halt_evt;
+      end else if (sts_valid_q && (sts.halt_evt != halt_seen_q)) begin
+        halt_seen_q <= sts.halt_evt;
+        err_irq_q   <= 1'b1;
+      end
     end
   end
 
