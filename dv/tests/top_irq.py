@@ -248,3 +248,35 @@ async def error_bit_w1c_and_level(dut):
     assert status == cpl, f"IRQ_STATUS {status:#x} after one completion, expected {cpl:#x}"
     assert len(irq.rises) == 2
     await env.check()
+
+
+@cocotb.test()
+async def error_bit_on_short_halt(dut):
+    """A halt that a stream reset drains a few cycles later still sets the error bit: the
+    control domain samples status, so it must see the entry to HALTED, not the state."""
+    env = FdmEnv(dut, test_seed(8105))
+    await env.start()
+    ch = 0
+    err_bit = 1 << (ERR_LSB + ch)
+    await env.setup_channel(ch, ring_log2=3)
+    buf = env.alloc(256)
+    env.post(ch, buf, 256)
+    env.model.error_range(buf, buf + 256, "DECERR", "write")
+    env.mem.error_range(buf, buf + 256, "DECERR", "write")
+    await env.write_tail(ch)
+    await Timer(1000, unit="ns")
+    cocotb.start_soon(env.send(ch, env.rng.randbytes(100)))
+    # Pulse s_rstn on the cycle the DECERR B is taken: HALTED then lasts only the few
+    # cycles the core needs to see the stream reset.
+    while True:
+        await RisingEdge(dut.aclk)
+        if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1 and \
+                int(dut.m_axi_bresp.value) == 3:
+            break
+    await env.pulse_s_rstn(ch)
+    await Timer(3000, unit="ns")
+    status, _ = await env.reg_read(fdm_cfg.REG_IRQ_STATUS)
+    assert status & err_bit, f"IRQ_STATUS {status:#x}: no error bit for a short halt"
+    sts = await env.ch_read(ch, "STATUS")
+    assert sts & 0x7 == State.DISABLED and (sts >> 8) & 0xF == Cause.DATA_DECERR, \
+        f"STATUS {sts:#x}: expected DISABLED with cause DATA_DECERR kept"
