@@ -491,15 +491,21 @@ ERR, with no effect:
 
 * unmapped: global 0x020-0x0FF, channel offsets 0x4C-0x7F, pages past channel N-1,
   or an address not a multiple of 4;
-* a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above);
+* a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above),
+  or while a soft reset is pending;
 * a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending.
+
+A soft reset is pending from the request until the cycle after its echo, and also
+while the status snapshot shows DRAINING (a drain the core started for ``s_rstn[i]``
+or ``wb_rstn``): writes then would be undone when it ends. Such a drain is visible
+some 40 ns after the reset; a write inside that window is accepted and then undone.
 
 Writes to read-only registers, on either page, are acknowledged and ignored.
 
 Interrupts: the completion bit of a channel sets when the completions (HEAD
 advances) since its last interrupt reach IRQ_COUNT, or when the oldest of them has
-waited IRQ_TIME ticks; either restarts both. The error bit sets when the channel
-enters HALTED. Bits of absent channels read 0. ``irq`` is a level on ``wb_clk``.
+waited IRQ_TIME ticks; either restarts both. The error bit sets on every entry
+to HALTED, however short: the core toggles ``halt_evt`` in the status snapshot. Bits of absent channels read 0. ``irq`` is a level on ``wb_clk``.
 
 Test plan
 ---------
@@ -575,7 +581,7 @@ lists tests; it records no results.
    * - register map: C header against package (R19)
      - ``test_regmap.py``
    * - coalescing by count and by time, error bit, W1C, ``irq`` level
-     - ``top_irq::count_threshold``, ``time_threshold_when_completions_stop``, ``count_and_time_together``, ``error_bit_w1c_and_level``
+     - ``top_irq::count_threshold``, ``time_threshold_when_completions_stop``, ``count_and_time_together``, ``error_bit_w1c_and_level``, ``error_bit_on_short_halt``
    * - throughput: all channels, 1,500-byte packets, 100-cycle B, no drop
      - ``top_bench::throughput``
    * - record AW within 64 cycles of the packet's last B
@@ -588,8 +594,10 @@ lists tests; it records no results.
      - ``top_reset::soft_reset_with_writes_in_flight``
    * - random fault injection on all channels: zero bytes outside posted buffers
      - ``top_contain::containment``
-   * - WRR share by weight
-     - not yet written
+   * - WRR share by weight; equal weights
+     - ``top_arb::wrr_share_by_weight``, ``wrr_share_equal_weights``
+   * - W streams granted bursts back to back
+     - ``top_arb::w_back_to_back``
 
 Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
 
@@ -656,10 +664,11 @@ Departures from the architecture plan
      - A freed slot can start a new packet before the record of the last one is
        granted, so more packets than slots can wait for records; the bound is asserted
        (``a_pkt_no_overflow``). The plan lists no RAM here.
-   * - Records leave the completion unit every second cycle when several are due, so
-       eight that meet take about 16 cycles, not the 8 of the plan's latency budget.
-     - One packet-info read in flight keeps the request path registered. The 64-cycle
-       target is measured by ``top_bench::latency``.
+   * - A two-entry record request queue in ``fdm_cpl`` and a record data queue in
+       ``fdm_burst_w`` as deep as the write slots.
+     - With a shallower data queue, records waited behind data bursts' W under full
+       load (68 cycles measured); now one record leaves per cycle and the full-load
+       maximum is measured by ``top_bench::throughput``.
    * - Wishbone STALL is high only in reset and the cycle after it, not while a
        snapshot transfer is busy; every accepted STB is answered in the next cycle
        (``fdm_wb``).
