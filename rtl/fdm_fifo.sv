@@ -1,24 +1,24 @@
 // Single-clock FIFO in flops with registered flags; head visible while not empty.
 module fdm_fifo #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CntBits = $clog2(Depth + 1)
+    parameter  int unsigned Width   = 8,
+    parameter  int unsigned Depth   = 4,
+    localparam int unsigned CntBits = $clog2(Depth + 1)
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  logic               clr_i,     // synchronous flush
-  input  logic               push_i,
-  input  logic [Width-1:0]   data_i,
-  input  logic               pop_i,
-  output logic [Width-1:0]   data_o,
-  output logic               empty_o,
-  output logic               full_o,
-  output logic [CntBits-1:0] count_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               clr_i,    // synchronous flush
+    input  logic               push_i,
+    input  logic [  Width-1:0] data_i,
+    input  logic               pop_i,
+    output logic [  Width-1:0] data_o,
+    output logic               empty_o,
+    output logic               full_o,
+    output logic [CntBits-1:0] count_o
 );
 
   localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0]   mem_q [Depth];
+  logic [Width-1:0] mem_q[Depth];
   logic [PtrBits-1:0] rd_ptr_q;
   logic [PtrBits-1:0] wr_ptr_q;
   logic [CntBits-1:0] count_q;
@@ -27,8 +27,11 @@ module fdm_fifo #(
     return (ptr == PtrBits'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  wire do_push = push_i && ((count_q != CntBits'(Depth)) || pop_i);
-  wire do_pop  = pop_i && (count_q != '0);
+  logic do_push;
+  logic do_pop;
+
+  assign do_push = push_i && ((count_q != CntBits'(Depth)) || pop_i);
+  assign do_pop  = pop_i && (count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,10 +59,10 @@ module fdm_fifo #(
   assign count_o = count_q;
 
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_i && !clr_i |-> !full_o || pop_i);
-  a_no_underflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_i && !clr_i |-> !empty_o);
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !clr_i |-> !full_o || pop_i);
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i && !clr_i |-> !empty_o);
 `endif
 
 endmodule

@@ -2,16 +2,16 @@
 // The source resamples src_data_i after every completed transfer (latest value wins);
 // transfers are idempotent, so the two toggles re-converge after either side resets.
 module fdm_hs_sync #(
-  parameter int unsigned Width  = 1,
-  parameter logic [Width-1:0] RstVal = '0
+    parameter int unsigned Width = 1,
+    parameter logic [Width-1:0] RstVal = '0
 ) (
-  input  logic             src_clk_i,
-  input  logic             src_rst_ni,
-  input  logic [Width-1:0] src_data_i,
-  input  logic             dst_clk_i,
-  input  logic             dst_rst_ni,
-  output logic [Width-1:0] dst_data_o,
-  output logic             dst_update_o   // one dst cycle when dst_data_o was reloaded
+    input  logic             src_clk_i,
+    input  logic             src_rst_ni,
+    input  logic [Width-1:0] src_data_i,
+    input  logic             dst_clk_i,
+    input  logic             dst_rst_ni,
+    output logic [Width-1:0] dst_data_o,
+    output logic             dst_update_o  // one dst cycle when dst_data_o was reloaded
 );
 
   logic             src_req_q;
@@ -34,10 +34,10 @@ module fdm_hs_sync #(
   end
 
   fdm_sync u_req_sync (
-    .clk_i (dst_clk_i),
-    .rst_ni(dst_rst_ni),
-    .d_i   (src_req_q),
-    .q_o   (dst_req_sync)
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .d_i   (src_req_q),
+      .q_o   (dst_req_sync)
   );
 
   // Destination: src_hold_q is stable from the req toggle until the ack returns.
@@ -57,10 +57,10 @@ module fdm_hs_sync #(
   end
 
   fdm_sync u_ack_sync (
-    .clk_i (src_clk_i),
-    .rst_ni(src_rst_ni),
-    .d_i   (dst_ack_q),
-    .q_o   (src_ack_sync)
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .d_i   (dst_ack_q),
+      .q_o   (src_ack_sync)
   );
 
   assign dst_data_o   = dst_data_q;

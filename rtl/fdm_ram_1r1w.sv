@@ -2,18 +2,18 @@
 // (synthesis), arrays over 4,096 bits are tiled from ASAP7 fakeregfile_128x64 macros;
 // otherwise the array is this wrapper's own behavioural model.
 module fdm_ram_1r1w #(
-  parameter int unsigned Depth = 256,
-  parameter int unsigned Width = 128,
-  localparam int unsigned AddrBits = $clog2(Depth)
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 128,
+    localparam int unsigned AddrBits = $clog2(Depth)
 ) (
-  input  logic                wclk_i,
-  input  logic                we_i,
-  input  logic [AddrBits-1:0] waddr_i,
-  input  logic [Width-1:0]    wdata_i,
-  input  logic                rclk_i,
-  input  logic                re_i,
-  input  logic [AddrBits-1:0] raddr_i,
-  output logic [Width-1:0]    rdata_o
+    input  logic                wclk_i,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] waddr_i,
+    input  logic [   Width-1:0] wdata_i,
+    input  logic                rclk_i,
+    input  logic                re_i,
+    input  logic [AddrBits-1:0] raddr_i,
+    output logic [   Width-1:0] rdata_o
 );
 
   localparam int unsigned TileDepth = 128;
@@ -31,39 +31,39 @@ module fdm_ram_1r1w #(
 `ifdef FDM_ASAP7_MACROS
     localparam int unsigned TilesDeep = Depth / TileDepth;
     localparam int unsigned TilesWide = Width / TileWidth;
-    localparam int unsigned SelBits   = (TilesDeep > 1) ? $clog2(TilesDeep) : 1;
+    localparam int unsigned SelBits = (TilesDeep > 1) ? $clog2(TilesDeep) : 1;
 
     logic [TilesDeep-1:0][Width-1:0] tile_rdata;
-    logic [SelBits-1:0]              rsel_q;
+    logic [  SelBits-1:0]            rsel_q;
 
     for (genvar d = 0; d < TilesDeep; d++) begin : gen_deep
       logic tile_we;
       logic tile_re;
       if (TilesDeep > 1) begin : gen_dec
-        assign tile_we = we_i && (waddr_i[AddrBits-1 -: SelBits] == SelBits'(d));
-        assign tile_re = re_i && (raddr_i[AddrBits-1 -: SelBits] == SelBits'(d));
+        assign tile_we = we_i && (waddr_i[AddrBits-1-:SelBits] == SelBits'(d));
+        assign tile_re = re_i && (raddr_i[AddrBits-1-:SelBits] == SelBits'(d));
       end else begin : gen_one
         assign tile_we = we_i;
         assign tile_re = re_i;
       end
       for (genvar w = 0; w < TilesWide; w++) begin : gen_wide
         fakeregfile_128x64 u_rf (
-          .wclk     (wclk_i),
-          .wen_in   (tile_we),
-          .waddr_in (waddr_i[6:0]),
-          .wdata_in (wdata_i[w*TileWidth +: TileWidth]),
-          .wmask_in ({TileWidth{1'b1}}),
-          .rclk     (rclk_i),
-          .ren_in   (tile_re),
-          .raddr_in (raddr_i[6:0]),
-          .rdata_out(tile_rdata[d][w*TileWidth +: TileWidth])
+            .wclk     (wclk_i),
+            .wen_in   (tile_we),
+            .waddr_in (waddr_i[6:0]),
+            .wdata_in (wdata_i[w*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}}),
+            .rclk     (rclk_i),
+            .ren_in   (tile_re),
+            .raddr_in (raddr_i[6:0]),
+            .rdata_out(tile_rdata[d][w*TileWidth+:TileWidth])
         );
       end
     end
 
     if (TilesDeep > 1) begin : gen_rsel
       always_ff @(posedge rclk_i) begin
-        if (re_i) rsel_q <= raddr_i[AddrBits-1 -: SelBits];
+        if (re_i) rsel_q <= raddr_i[AddrBits-1-:SelBits];
       end
     end else begin : gen_rsel_none
       assign rsel_q = '0;
@@ -72,7 +72,7 @@ module fdm_ram_1r1w #(
     assign rdata_o = tile_rdata[rsel_q];
 `endif
   end else begin : gen_flops
-    logic [Width-1:0] mem [Depth];
+    logic [Width-1:0] mem[Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge wclk_i) begin

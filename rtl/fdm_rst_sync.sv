@@ -1,8 +1,8 @@
 // Reset synchronizer: asynchronous assert, de-assert synchronized to clk_i.
 module fdm_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic meta_q;

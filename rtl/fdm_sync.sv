@@ -1,11 +1,11 @@
 // Two-flop level synchronizer for single-bit signals crossing into clk_i.
 module fdm_sync #(
-  parameter logic RstVal = 1'b0
+    parameter logic RstVal = 1'b0
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic d_i,
-  output logic q_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic d_i,
+    output logic q_o
 );
 
   logic meta_q;

@@ -132,7 +132,9 @@ module fdm_wb
   assign rdata = glb_page ? glb_rdata : ch_valid ? ch_rdata[ch_idx] : '0;
   assign err   = !aligned || (glb_page ? glb_err : (!ch_valid || ch_err[ch_idx]));
 
-  wire glb_wr = acc && wb_we_i && glb_page && aligned && !glb_err;
+  logic glb_wr;
+
+  assign glb_wr = acc && wb_we_i && glb_page && aligned && !glb_err;
 
   if (NumCh > IrqErrLsb) begin : gen_num_ch_check
     $error("IRQ_STATUS holds at most 16 channels");
