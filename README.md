@@ -89,4 +89,35 @@ a benchmark that misses its target fails.
 
 ## Known issues
 
-KNOWN_ISSUES
+One line each: what, and why it stands.
+
+- Timing is met before placement only: `make synth` times the synthesized netlist with
+  ideal clocks and no wire load (aclk +0.628 ns at 20-24 logic levels); placement,
+  routing, hold, the fast corner and recovery/removal were not run, robot-min was not
+  synthesized, and the fakeregfile macro library has one (typical) corner only.
+- Coverage, formal proofs, mutants and a gate-level run of the synthesized netlist have
+  no make target yet; most cover points in the specification's test plan are planned,
+  not written.
+- The completion unit's packet-info store holds 2 x write-slots packets per channel; the
+  bound is asserted (`a_pkt_no_overflow`), not proven.
+- A completion record can wait for a B when more records are due than the record
+  reserve while every write slot is taken; the reserve does not rule it out, and the
+  benchmarks never saw it (full-load maximum 9 cycles against 64).
+- WRR weights are exact only while write slots or W are the bottleneck: other channels
+  get grants out of turn while the owner refills its two-cycle sizing pipeline, so a
+  single channel with bursts under three beats cannot fill W by itself.
+- An enable or TAIL write within about 40 ns after `s_rstn[i]` or `wb_rstn` (before the
+  drain they start shows in the status snapshot) is accepted and then undone when the
+  drain ends.
+- A reset pulse shorter than three cycles of the slowest clock may go unseen by the
+  core; after such an `s_rstn[i]` the stream side drops every packet of that channel
+  until a CTRL soft reset.
+- The Wishbone slave is pipelined, but the testbench's cocotbext-wishbone
+  `WishboneMaster` (the served package nearest to a pipelined master) waits for each ACK
+  before the next STB, so back-to-back requests are not exercised.
+- Not injected by any test: a B or R on an ID with nothing outstanding (GLB_ERR bits);
+  R beats of two IDs interleaved inside a burst (the memory model interleaves whole
+  bursts); IRQ_COUNT or IRQ_TIME changed mid-count; counter wrap.
+- PROTO, KEEP and NO_TLAST also count packets that were dropped (no descriptor or not
+  running); the specification does not say either way, and model and RTL agree on this
+  reading.
