@@ -93,6 +93,59 @@ class _Delay:
             self.out.send_nowait(item)
 
 
+class _RInterleave:
+    """Optional stage after the R delay: holds whole read bursts and sends the beats of
+    two IDs' bursts alternately (a0 b0 a1 b1 ...); a burst with no partner of another ID
+    within `hold` cycles goes out alone. Bursts end at RLAST, so not for corrupt_rlast."""
+
+    def __init__(self, out, hold):
+        self.out = out
+        self.hold = hold
+        self.open = {}     # id -> beats of the burst being collected
+        self.ready = []    # [cycle complete, id, beats], oldest first
+        self.cycle = 0
+        self.pairs = 0     # burst pairs sent with their beats alternating
+        self.alone = 0
+
+    def __getattr__(self, name):
+        return getattr(self.out, name)
+
+    def clear(self):
+        self.open.clear()
+        self.ready.clear()
+        self.out.clear()
+
+    def send_nowait(self, item):
+        ident = int(item.rid)
+        self.open.setdefault(ident, []).append(item)
+        if item.rlast:
+            self.ready.append([self.cycle, ident, self.open.pop(ident)])
+
+    def tick(self, cycle):
+        self.cycle = cycle
+        while self.ready:
+            first = self.ready[0]
+            # oldest burst of another ID; bursts of one ID keep their order
+            partner = next((b for b in self.ready[1:] if b[1] != first[1]), None)
+            if partner is None:
+                if cycle - first[0] < self.hold:
+                    return
+                self.ready.pop(0)
+                for item in first[2]:
+                    self.out.send_nowait(item)
+                self.alone += 1
+                continue
+            self.ready.remove(first)
+            self.ready.remove(partner)
+            a, b = first[2], partner[2]
+            for k in range(max(len(a), len(b))):
+                for beats in (a, b):
+                    if k < len(beats):
+                        self.out.send_nowait(beats[k])
+            if min(len(a), len(b)) > 1:
+                self.pairs += 1
+
+
 class FdmMemory:
     """AxiRam on the m_axi_* port with latency, back-pressure, errors and checks.
 
@@ -204,6 +257,40 @@ class FdmMemory:
         """Drop every error range and RLAST corruption; responses from now on are OKAY."""
         self.err_ranges = {"write": [], "read": []}
         self.rlast_ranges = []
+
+    def interleave_r(self, hold=64):
+        """From now on, alternate the beats of read bursts of two IDs (see _RInterleave);
+        returns the stage, whose pairs and alone count what it sent."""
+        stage = _RInterleave(self._r.out, hold)
+        self._r.out = stage
+        cocotb.start_soon(self._tick_stage(stage))
+        return stage
+
+    async def _tick_stage(self, stage):
+        edge = RisingEdge(self.clock)
+        while True:
+            await edge
+            stage.tick(self.cycle)
+
+    def stray_b(self, bid, resp="OKAY"):
+        """Queue one B on bid that answers no AW; the caller picks an ID with nothing
+        outstanding. in_flight is raised here so the monitor's decrement at the B
+        handshake leaves it balanced; b_log shows the B with aw None."""
+        item = self._b.out._transaction_obj()
+        item.bid = bid
+        item.bresp = RESP[resp]
+        self.in_flight += 1
+        self._b.out.send_nowait(item)
+
+    def stray_r(self, rid, data=0, resp="OKAY", last=True):
+        """Queue one R beat on rid that answers no AR; the caller picks an ID with no read
+        outstanding."""
+        item = self._r.out._transaction_obj()
+        item.rid = rid
+        item.rdata = data
+        item.rresp = RESP[resp]
+        item.rlast = int(last)
+        self._r.out.send_nowait(item)
 
     @property
     def fault_count(self):
