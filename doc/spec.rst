@@ -598,6 +598,8 @@ lists tests; it records no results.
      - ``top_arb::wrr_share_by_weight``, ``wrr_share_equal_weights``
    * - W streams granted bursts back to back
      - ``top_arb::w_back_to_back``
+   * - B or R on an ID with nothing outstanding: GLB_ERR only; R beats of two IDs interleaved
+     - ``top_glb::stray_b_response``, ``stray_r_response``, ``r_interleaved_beats``
 
 Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
 

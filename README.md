@@ -115,9 +115,8 @@ One line each: what, and why it stands.
 - The Wishbone slave is pipelined, but the testbench's cocotbext-wishbone
   `WishboneMaster` (the served package nearest to a pipelined master) waits for each ACK
   before the next STB, so back-to-back requests are not exercised.
-- Not injected by any test: a B or R on an ID with nothing outstanding (GLB_ERR bits);
-  R beats of two IDs interleaved inside a burst (the memory model interleaves whole
-  bursts); IRQ_COUNT or IRQ_TIME changed mid-count; counter wrap.
+- Not exercised by any test: IRQ_COUNT or IRQ_TIME changed mid-count; counter wrap; a
+  stray B or R during a soft-reset drain.
 - PROTO, KEEP and NO_TLAST also count packets that were dropped (no descriptor or not
   running); the specification does not say either way, and model and RTL agree on this
   reading.
