@@ -146,6 +146,7 @@ Channel state (fdm_cpl, aclk)
 =========== ====================================================================
 ch_state    ``fdm_state_e`` per channel, registered
 ch_run      state == RUNNING
+ch_active   state == RUNNING or PAUSED (data grants allowed)
 ch_start    pulse on DISABLED -> RUNNING (fdm_desc latches the ring)
 ch_flush    level during the flush phase of a soft reset (see flush_req)
 head        HEAD per channel

@@ -175,6 +175,9 @@ TREADY whatever the policy.
 
 and request when ``n`` rows are usable (without the status, only rows followed by
 another published row). The grant takes a write slot and advances the cursor.
+The second stage also registers the cursor, buffer rows and rows granted after the
+burst, so the grant only selects them; a claimed buffer's rows are rounded up a
+cycle after the claim, so no wide add follows the slot or grant mux.
 Data bursts take a slot only while more than the reserved count are free; records
 may take any free slot and are granted ahead of data. WSTRB is the first-beat mask
 AND the last-beat mask, the last also clamped to the buffer end.

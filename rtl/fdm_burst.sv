@@ -25,6 +25,7 @@ module fdm_burst
     input  logic                                      w_ready_i,
     // Channel control
     input  fdm_state_e [   NumCh-1:0]                 ch_state_i,
+    input  logic       [   NumCh-1:0]                 ch_active_i,
     input  logic       [   NumCh-1:0]                 ch_flush_i,
     input  logic       [   NumCh-1:0][WeightBits-1:0] weight_i,
     input  logic       [   NumCh-1:0][ BeatsBits-1:0] max_beats_i,
@@ -94,6 +95,7 @@ module fdm_burst
         .aclk_i      (aclk_i),
         .a_rst_ni    (a_rst_ni),
         .state_i     (ch_state_i[c]),
+        .active_i    (ch_active_i[c]),
         .flush_i     (ch_flush_i[c]),
         .max_beats_i (max_beats_i[c]),
         .hd_valid_i  (hd_valid_i[c]),

@@ -14,6 +14,7 @@ module fdm_burst_size
     input  logic                          a_rst_ni,
     // Channel control
     input  fdm_state_e                    state_i,
+    input  logic                          active_i,      // RUNNING or PAUSED, registered
     input  logic                          flush_i,
     input  logic       [   BeatsBits-1:0] max_beats_i,
     // Head descriptor
@@ -48,6 +49,8 @@ module fdm_burst_size
   localparam int unsigned CandMax = (CandMaxPr > AxiMaxBeats) ? CandMaxPr : AxiMaxBeats;
   localparam int unsigned CandBits = $clog2(CandMax + 1);
   localparam int unsigned BufRowBits = LenBits + 1 - OffBits;
+  localparam int unsigned PageNumBits = BeatAddrBits - PageBits;  // 4 KiB page number
+  localparam int unsigned BufHiBits = BufRowBits - CandBits;
 
   typedef logic [CandBits-1:0] cand_t;
   localparam cand_t CandSat = '1;  // "no limit": above every real candidate
@@ -77,6 +80,8 @@ module fdm_burst_size
   logic                    hd_pop_q;
   logic                    st_pop_q;
   logic                    disc_free_q;
+  logic                    round_pend_q;  // buffer rows still lack the rounding
+  logic [             1:0] round_q;  // partial rows at the buffer's ends, 0..2
 
   logic                    may_grant;
   logic                    halted;
@@ -86,7 +91,8 @@ module fdm_burst_size
   logic                    disc_step;
   logic                    change;
 
-  assign may_grant = (state_i == StRunning) || (state_i == StPaused);
+  // A flop, so no state decode sits in front of the arbiter.
+  assign may_grant = active_i;
   assign halted = (state_i == StHalted);
   // A popped entry is gone from the cycle after the pulse; mask it for the pulse cycle.
   assign st_vis = st_valid_i && !st_pop_q;
@@ -96,60 +102,68 @@ module fdm_burst_size
   assign disc_pop = halted && st_vis && (g_q == st_end_i);
   assign disc_step = halted && !disc_pop && (fr_q == g_q) && (pub_q != g_q);
   // Anything that moves the sized state restarts the sizing pipeline.
-  assign change = grant_i || load || disc_step || flush_i;
+  assign change = grant_i || load || round_pend_q || disc_step || flush_i;
 
   assign free_en_o = w_read_i || disc_free_q;
   assign hd_pop_o = hd_pop_q;
   assign st_pop_o = st_pop_q;
 
-  // Buffer rows: ceil((off + len) / B).
-  logic [  OffBits:0] off_round;
-  logic [  LenBits:0] buf_end_bytes;
+  // Buffer rows ceil((off + len) / B): the whole rows of len at the claim, plus 0..2 for
+  // the partial rows at its ends one cycle later, so no wide add follows the slot mux.
+  logic [        1:0] round_c;
   logic [OffBits-1:0] buf_end_off;
 
-  assign off_round = {1'b0, hd_addr_i[OffBits-1:0]} + (OffBits + 1)'(BeatBytes - 1);
-  assign buf_end_bytes = {1'b0, hd_len_i} + (LenBits + 1)'(off_round);
+  assign round_c = 2'(((OffBits + 2)'(hd_addr_i[OffBits-1:0]) +
+      (OffBits + 2)'(hd_len_i[OffBits-1:0]) + (OffBits + 2)'(BeatBytes - 1)) >> OffBits);
   assign buf_end_off = hd_addr_i[OffBits-1:0] + hd_len_i[OffBits-1:0];
 
   // Sizing outputs, registered in stage 2 below.
-  logic                 req_q;
-  logic [BeatsBits-1:0] n_q;
-  logic                 last_q;
-  logic                 buf_last_q;
-  logic [BeatBytes-1:0] strb_first_q;
-  logic [BeatBytes-1:0] strb_last_q;
-  logic [BeatBytes-1:0] data_strb_q;
+  logic                    req_q;
+  logic [   BeatsBits-1:0] n_q;
+  logic                    last_q;
+  logic                    buf_last_q;
+  logic [   BeatBytes-1:0] strb_first_q;
+  logic [   BeatBytes-1:0] strb_last_q;
+  logic [   BeatBytes-1:0] data_strb_q;
+  // State after the sized burst, registered beside n_q so that the grant only selects it.
+  // The sizing pipeline restarts on every change, so these are current while req_q is high.
+  logic [BeatAddrBits-1:0] cur_next_q;
+  logic [  BufRowBits-1:0] buf_left_next_q;
+  logic [     PtrBits-1:0] g_next_q;
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
-      act_q       <= 1'b0;
-      first_q     <= 1'b0;
-      g_q         <= '0;
-      fr_q        <= '0;
-      pub_q       <= '0;
-      hd_pop_q    <= 1'b0;
-      st_pop_q    <= 1'b0;
-      disc_free_q <= 1'b0;
+      act_q        <= 1'b0;
+      first_q      <= 1'b0;
+      g_q          <= '0;
+      fr_q         <= '0;
+      pub_q        <= '0;
+      hd_pop_q     <= 1'b0;
+      st_pop_q     <= 1'b0;
+      disc_free_q  <= 1'b0;
+      round_pend_q <= 1'b0;
     end else if (flush_i) begin
-      act_q       <= 1'b0;
-      first_q     <= 1'b0;
-      g_q         <= '0;
-      fr_q        <= '0;
-      pub_q       <= '0;
-      hd_pop_q    <= 1'b0;
-      st_pop_q    <= 1'b0;
-      disc_free_q <= 1'b0;
+      act_q        <= 1'b0;
+      first_q      <= 1'b0;
+      g_q          <= '0;
+      fr_q         <= '0;
+      pub_q        <= '0;
+      hd_pop_q     <= 1'b0;
+      st_pop_q     <= 1'b0;
+      disc_free_q  <= 1'b0;
+      round_pend_q <= 1'b0;
     end else begin
-      pub_q       <= pub_ptr_i;
-      hd_pop_q    <= 1'b0;
-      st_pop_q    <= disc_pop;
-      disc_free_q <= disc_step;
+      pub_q        <= pub_ptr_i;
+      hd_pop_q     <= 1'b0;
+      st_pop_q     <= disc_pop;
+      disc_free_q  <= disc_step;
+      round_pend_q <= load;
       if (load) begin
         act_q   <= 1'b1;
         first_q <= 1'b1;
       end
       if (grant_i) begin
-        g_q     <= g_q + PtrBits'(n_q);
+        g_q     <= g_next_q;
         first_q <= 1'b0;
         if (last_q) begin
           act_q    <= 1'b0;
@@ -163,21 +177,25 @@ module fdm_burst_size
     end
   end
 
-  // Cursor and buffer rows: the wide adds sit alone between registers.
+  // Cursor and buffer rows: loaded from the slot without an add, then only selected.
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
       cur_q      <= '0;
       buf_left_q <= '0;
       off_q      <= '0;
       buf_strb_q <= '0;
+      round_q    <= '0;
     end else if (load) begin
       cur_q      <= hd_addr_i[Cfg.AddrBits-1:OffBits];
-      buf_left_q <= BufRowBits'(buf_end_bytes >> OffBits);
+      buf_left_q <= BufRowBits'(hd_len_i[LenBits-1:OffBits]);
       off_q      <= hd_addr_i[OffBits-1:0];
       buf_strb_q <= strb_below(buf_end_off);
+      round_q    <= round_c;
+    end else if (round_pend_q) begin
+      buf_left_q <= buf_left_q + BufRowBits'(round_q);
     end else if (grant_i) begin
-      cur_q      <= cur_q + BeatAddrBits'(n_q);
-      buf_left_q <= buf_left_q - BufRowBits'(n_q);
+      cur_q      <= cur_next_q;
+      buf_left_q <= buf_left_next_q;
     end
   end
 
@@ -242,13 +260,25 @@ module fdm_burst_size
   // ---------------------------------------------------------------------------
   // Stage 2: n = min of the limits; requests when n fits the usable rows
   // ---------------------------------------------------------------------------
-  cand_t min_page;
-  cand_t min_rows;
-  cand_t n_c;
-  logic  fits;
-  logic  pkt_last_c;
-  logic  buf_last_c;
-  logic  req_c;
+  cand_t                    min_page;
+  cand_t                    min_rows;
+  cand_t                    n_c;
+  logic                     fits;
+  logic                     pkt_last_c;
+  logic                     buf_last_c;
+  logic                     req_c;
+
+  // A burst never crosses 4 KiB, so the cursor add is page-wide, and the burst reaches the
+  // page end exactly when the page limit is the min: then the page number, incremented
+  // beside the min, is taken. Buffer rows: a narrow subtract whose borrow picks the
+  // decremented upper part.
+  logic                     page_end_c;
+  logic  [    PageBits-1:0] page_sum;
+  logic  [ PageNumBits-1:0] page_num_inc;
+  logic  [      CandBits:0] buf_lo_diff;
+  logic  [   BufHiBits-1:0] buf_hi_dec;
+  logic  [BeatAddrBits-1:0] cur_next_c;
+  logic  [  BufRowBits-1:0] buf_left_next_c;
 
   always_comb begin
     min_page = (s1_max_q < s1_page_q) ? s1_max_q : s1_page_q;
@@ -261,6 +291,18 @@ module fdm_burst_size
         (s1_pkt_q <= s1_buf_q);
     buf_last_c = (s1_buf_q <= s1_max_q) && (s1_buf_q <= s1_page_q) && (s1_buf_q <= s1_pkt_q);
     req_c = s1_valid_q && !change && act_q && s1_nz_q && fits;
+
+    page_end_c = (s1_page_q <= s1_max_q) && (s1_page_q <= s1_buf_q) && (s1_page_q <= s1_pkt_q);
+    page_sum = cur_q[PageBits-1:0] + PageBits'(n_c);
+    page_num_inc = cur_q[BeatAddrBits-1:PageBits] + 1'b1;
+    cur_next_c = page_end_c ? {page_num_inc, PageBits'(0)} :
+        {cur_q[BeatAddrBits-1:PageBits], page_sum};
+    buf_lo_diff = {1'b0, buf_left_q[CandBits-1:0]} - {1'b0, n_c};
+    buf_hi_dec = buf_left_q[BufRowBits-1:CandBits] - 1'b1;
+    buf_left_next_c = {
+      buf_lo_diff[CandBits] ? buf_hi_dec : buf_left_q[BufRowBits-1:CandBits],
+      buf_lo_diff[CandBits-1:0]
+    };
   end
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
@@ -269,14 +311,17 @@ module fdm_burst_size
   end
 
   always_ff @(posedge aclk_i) begin
-    n_q          <= BeatsBits'(n_c);
-    last_q       <= pkt_last_c;
-    buf_last_q   <= buf_last_c;
+    n_q             <= BeatsBits'(n_c);
+    cur_next_q      <= cur_next_c;
+    buf_left_next_q <= buf_left_next_c;
+    g_next_q        <= g_q + PtrBits'(n_c);
+    last_q          <= pkt_last_c;
+    buf_last_q      <= buf_last_c;
     // The packet starts at the buffer's start, so this mask also clamps the buffer start.
-    strb_first_q <= first_q ? strb_from(off_q) : '1;
-    data_strb_q  <= pkt_last_c ? s1_pkt_strb_q : '1;
+    strb_first_q    <= first_q ? strb_from(off_q) : '1;
+    data_strb_q     <= pkt_last_c ? s1_pkt_strb_q : '1;
     // Second line of containment: clamp to the buffer's end as well.
-    strb_last_q  <= (pkt_last_c ? s1_pkt_strb_q : '1) & (buf_last_c ? buf_strb_q : '1);
+    strb_last_q     <= (pkt_last_c ? s1_pkt_strb_q : '1) & (buf_last_c ? buf_strb_q : '1);
   end
 
   assign req_o        = req_q && may_grant && !flush_i;
@@ -293,6 +338,7 @@ module fdm_burst_size
   logic [Cfg.AddrBits:0] chk_lo_byte;
   logic [Cfg.AddrBits:0] chk_hi_byte;  // one past the buffer
   logic [   LenBits+1:0] chk_pkt_bytes;
+  logic [BufRowBits-1:0] chk_buf_rows_q;  // ceil((off + len) / B)
 
   assign chk_pkt_bytes = (LenBits + 2)'(off_q) + (LenBits + 2)'(st_bytes_i) +
       (LenBits + 2)'(BeatBytes - 1);
@@ -302,6 +348,8 @@ module fdm_burst_size
       chk_lo_byte <= {1'b0, hd_addr_i};
       chk_hi_byte <= {1'b0, hd_addr_i} + (Cfg.AddrBits + 1)'(hd_len_i);
       chk_start_q <= g_q;
+      chk_buf_rows_q <= BufRowBits'(({1'b0, hd_len_i} + (LenBits + 1)'(hd_addr_i[OffBits-1:0]) +
+          (LenBits + 1)'(BeatBytes - 1)) >> OffBits);
     end
   end
 
@@ -342,6 +390,14 @@ module fdm_burst_size
         st_end_i == chk_start_q + PtrBits'(chk_pkt_bytes >> OffBits));
   a_n_fits :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) req_c |-> n_c <= cand_t'(AxiMaxBeats));
+  // The registered sums match the state the grant advances.
+  a_next_state :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i |-> cur_next_q == cur_q + BeatAddrBits'(n_q) &&
+        buf_left_next_q == buf_left_q - BufRowBits'(n_q) && g_next_q == g_q + PtrBits'(n_q));
+  a_buf_rows :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni || flush_i)
+    round_pend_q |=> buf_left_q == chk_buf_rows_q);
   a_hd_pop_valid :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) grant_i |-> act_q && hd_valid_i);
 `endif

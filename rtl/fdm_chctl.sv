@@ -33,6 +33,7 @@ module fdm_chctl
     // Channel state, registered
     output fdm_state_e state_o,
     output logic run_o,
+    output logic active_o,  // RUNNING or PAUSED, from a flop for the burst arbiter
     output logic start_o,
     output logic flush_o,
     output logic [IdxBits-1:0] head_o,
@@ -65,6 +66,7 @@ module fdm_chctl
   logic                      flush_q;
   logic                      flush_d;
   logic                      run_q;
+  logic                      active_q;
   logic                      start_q;
   // Descriptor-side errors, registered at the unit boundary
   logic                      poison_hit_q;
@@ -214,6 +216,7 @@ module fdm_chctl
       wait_q         <= '0;
       flush_q        <= 1'b0;
       run_q          <= 1'b0;
+      active_q       <= 1'b0;
       start_q        <= 1'b0;
       poison_hit_q   <= 1'b0;
       poison_cause_q <= CauseNone;
@@ -233,6 +236,7 @@ module fdm_chctl
       wait_q         <= wait_d;
       flush_q        <= flush_d;
       run_q          <= (state_d == StRunning);
+      active_q       <= (state_d == StRunning) || (state_d == StPaused);
       start_q        <= (state_q == StDisabled) && (state_d == StRunning);
       poison_hit_q   <= poison_valid_i && (poison_idx_i == head_q);
       poison_cause_q <= poison_cause_i;
@@ -261,6 +265,7 @@ module fdm_chctl
   assign rec_drop_o = (state_q == StDraining) || (state_d == StDraining);
   assign state_o    = state_q;
   assign run_o      = run_q;
+  assign active_o   = active_q;
   assign start_o    = start_q;
   assign flush_o    = flush_q;
   assign head_o     = head_q;
@@ -282,6 +287,8 @@ module fdm_chctl
   a_halted_has_cause :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     state_q == StHalted |-> cause_q != CauseNone);
+  a_active_reg :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) active_q == active);
   a_active_no_cause :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) active |-> cause_q == CauseNone);
   // The first cause and ERR_INDEX stick until the next start.

@@ -54,6 +54,7 @@ module fdm_cpl
     // Channel state
     output fdm_state_e   [   Cfg.NumCh-1:0]              ch_state_o,
     output logic         [   Cfg.NumCh-1:0]              ch_run_o,
+    output logic         [   Cfg.NumCh-1:0]              ch_active_o,
     output logic         [   Cfg.NumCh-1:0]              ch_start_o,
     output logic         [   Cfg.NumCh-1:0]              ch_flush_o,
     output logic         [   Cfg.NumCh-1:0][IdxBits-1:0] head_o,
@@ -202,6 +203,7 @@ module fdm_cpl
         .rec_drop_o    (rec_drop[i]),
         .state_o       (ch_state_o[i]),
         .run_o         (ch_run_o[i]),
+        .active_o      (ch_active_o[i]),
         .start_o       (ch_start_o[i]),
         .flush_o       (flush[i]),
         .head_o        (head_o[i]),

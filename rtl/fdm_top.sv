@@ -125,6 +125,7 @@ module fdm_top
   // Channel state from fdm_cpl
   fdm_state_e   [   NumCh-1:0]                 ch_state;
   logic         [   NumCh-1:0]                 ch_run;
+  logic         [   NumCh-1:0]                 ch_active;
   logic         [   NumCh-1:0]                 ch_start;
   logic         [   NumCh-1:0]                 ch_flush;
   logic         [   NumCh-1:0]                 flush_done;
@@ -387,6 +388,7 @@ module fdm_top
       .w_valid_o     (axi_w_valid),
       .w_ready_i     (m_axi_rsp.w_ready),
       .ch_state_i    (ch_state),
+      .ch_active_i   (ch_active),
       .ch_flush_i    (ch_flush),
       .weight_i      (weight),
       .max_beats_i   (max_beats),
@@ -460,6 +462,7 @@ module fdm_top
       .flush_done_i  (flush_done),
       .ch_state_o    (ch_state),
       .ch_run_o      (ch_run),
+      .ch_active_o   (ch_active),
       .ch_start_o    (ch_start),
       .ch_flush_o    (ch_flush),
       .head_o        (head),
