@@ -105,7 +105,7 @@ tail           live from the control snapshot
 head           from fdm_cpl
 tok_push/len   one pulse per valid descriptor, in ring order (off = addr[OFF-1:0])
 hd_*           oldest valid prefetch slot not yet popped: buffer address, length,
-               record address (latched base + 16 x slot), ring index;
+               record address (latched base + 16 x slot);
                ``hd_valid`` low when the oldest slot is poison or there is none
 hd_pop         pulse from fdm_burst when the packet's last burst is granted; the
                next slot shows from the next cycle at the earliest
@@ -133,7 +133,7 @@ queue; on 64-bit data it is a two-beat burst, low half first.
 Tags, fdm_burst -> fdm_cpl: one ``tag_valid`` pulse per grant, data or record,
 in grant order (= AW order), within a cycle of the grant. ``tag_rec`` marks a
 record; ``tag_last`` marks the last data burst of a packet and then
-``tag_rec_addr``, ``tag_idx``, ``tag_bytes``, ``tag_flags``, ``tag_ts`` describe
+``tag_rec_addr``, ``tag_bytes``, ``tag_flags``, ``tag_ts`` describe
 the packet for its completion record.
 
 ``slot_free``: pulse from fdm_cpl for every B that retires a write; fdm_burst

@@ -34,7 +34,6 @@ module fdm_burst
     input  logic       [   NumCh-1:0][  AddrBits-1:0] hd_addr_i,
     input  logic       [   NumCh-1:0][   LenBits-1:0] hd_len_i,
     input  logic       [   NumCh-1:0][  AddrBits-1:0] hd_rec_addr_i,
-    input  logic       [   NumCh-1:0][   IdxBits-1:0] hd_idx_i,
     output logic       [   NumCh-1:0]                 hd_pop_o,
     // Packet FIFOs, core side
     input  logic       [   NumCh-1:0][     RowBits:0] pub_ptr_i,
@@ -60,7 +59,6 @@ module fdm_burst
     output logic                                      tag_rec_o,
     output logic                                      tag_last_o,
     output logic       [AddrBits-1:0]                 tag_rec_addr_o,
-    output logic       [ IdxBits-1:0]                 tag_idx_o,
     output logic       [ LenBits-1:0]                 tag_bytes_o,
     output fdm_flags_t                                tag_flags_o,
     output logic       [  TsBits-1:0]                 tag_ts_o,
@@ -207,7 +205,6 @@ module fdm_burst
       tag_rec_o      <= 1'b0;
       tag_last_o     <= 1'b0;
       tag_rec_addr_o <= '0;
-      tag_idx_o      <= '0;
       tag_bytes_o    <= '0;
       tag_flags_o    <= '0;
       tag_ts_o       <= '0;
@@ -218,7 +215,6 @@ module fdm_burst
         tag_rec_o      <= rec_grant;
         tag_last_o     <= !rec_grant && ch_last[gnt_ch];
         tag_rec_addr_o <= rec_grant ? rec_addr_i : hd_rec_addr_i[gnt_ch];
-        tag_idx_o      <= hd_idx_i[gnt_ch];
         tag_bytes_o    <= st_bytes_i[gnt_ch];
         tag_flags_o    <= st_flags_i[gnt_ch];
         tag_ts_o       <= st_ts_i[gnt_ch];

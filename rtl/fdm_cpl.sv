@@ -23,9 +23,6 @@ module fdm_cpl
     /* verilator lint_off UNUSEDSIGNAL */  // records are 16-byte aligned: low bits not kept
     input  logic         [Cfg.AddrBits-1:0]              tag_rec_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // ring order is tracked by counters; see fdm_chctl
-    input  logic         [     IdxBits-1:0]              tag_idx_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [     LenBits-1:0]              tag_bytes_i,
     input  fdm_flags_t                                   tag_flags_i,
     input  logic         [      TsBits-1:0]              tag_ts_i,

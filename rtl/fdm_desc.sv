@@ -33,7 +33,6 @@ module fdm_desc
     output logic       [Cfg.NumCh-1:0][          Cfg.AddrBits-1:0] hd_addr_o,
     output logic       [Cfg.NumCh-1:0][               LenBits-1:0] hd_len_o,
     output logic       [Cfg.NumCh-1:0][          Cfg.AddrBits-1:0] hd_rec_addr_o,
-    output logic       [Cfg.NumCh-1:0][               IdxBits-1:0] hd_idx_o,
     input  logic       [Cfg.NumCh-1:0]                             hd_pop_i,
     // Poison slot, overrun and drain status to fdm_cpl
     output logic       [Cfg.NumCh-1:0]                             poison_valid_o,
@@ -530,7 +529,6 @@ module fdm_desc
     assign hd_addr_o[c]      = head_slot.addr;
     assign hd_len_o[c]       = head_slot.len;
     assign hd_rec_addr_o[c]  = head_slot.rec_addr;
-    assign hd_idx_o[c]       = head_slot.idx;
     assign poison_valid_o[c] = !slot_empty && head_slot.poison;
     assign poison_idx_o[c]   = head_slot.idx;
     assign poison_cause_o[c] = head_slot.cause;

@@ -148,7 +148,6 @@ module fdm_top
   logic         [   NumCh-1:0][  AddrBits-1:0] hd_addr;
   logic         [   NumCh-1:0][   LenBits-1:0] hd_len;
   logic         [   NumCh-1:0][  AddrBits-1:0] hd_rec_addr;
-  logic         [   NumCh-1:0][   IdxBits-1:0] hd_idx;
   logic         [   NumCh-1:0]                 hd_pop;
 
   // fdm_desc -> fdm_cpl
@@ -183,7 +182,6 @@ module fdm_top
   logic                                        tag_rec;
   logic                                        tag_last;
   logic         [AddrBits-1:0]                 tag_rec_addr;
-  logic         [ IdxBits-1:0]                 tag_idx;
   logic         [ LenBits-1:0]                 tag_bytes;
   fdm_flags_t                                  tag_flags;
   logic         [  TsBits-1:0]                 tag_ts;
@@ -364,7 +362,6 @@ module fdm_top
       .hd_addr_o     (hd_addr),
       .hd_len_o      (hd_len),
       .hd_rec_addr_o (hd_rec_addr),
-      .hd_idx_o      (hd_idx),
       .hd_pop_i      (hd_pop),
       .poison_valid_o(poison_valid),
       .poison_idx_o  (poison_idx),
@@ -396,7 +393,6 @@ module fdm_top
       .hd_addr_i     (hd_addr),
       .hd_len_i      (hd_len),
       .hd_rec_addr_i (hd_rec_addr),
-      .hd_idx_i      (hd_idx),
       .hd_pop_o      (hd_pop),
       .pub_ptr_i     (pub_ptr),
       .st_valid_i    (st_valid),
@@ -419,7 +415,6 @@ module fdm_top
       .tag_rec_o     (tag_rec),
       .tag_last_o    (tag_last),
       .tag_rec_addr_o(tag_rec_addr),
-      .tag_idx_o     (tag_idx),
       .tag_bytes_o   (tag_bytes),
       .tag_flags_o   (tag_flags),
       .tag_ts_o      (tag_ts),
@@ -440,7 +435,6 @@ module fdm_top
       .tag_rec_i     (tag_rec),
       .tag_last_i    (tag_last),
       .tag_rec_addr_i(tag_rec_addr),
-      .tag_idx_i     (tag_idx),
       .tag_bytes_i   (tag_bytes),
       .tag_flags_i   (tag_flags),
       .tag_ts_i      (tag_ts),
