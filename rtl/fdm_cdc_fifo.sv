@@ -55,14 +55,14 @@ module fdm_cdc_fifo
   // ---------------------------------------------------------------------------
   // Write side
   // ---------------------------------------------------------------------------
-  for (genvar i = 0; i < PtrBits; i++) begin : gen_rd_sync
-    fdm_sync u_sync (
-        .clk_i (wr_clk_i),
-        .rst_ni(wr_rst_ni),
-        .d_i   (rd_gray_q[i]),
-        .q_o   (wr_rd_gray[i])
-    );
-  end
+  fdm_sync #(
+      .Width(PtrBits)
+  ) u_rd_sync (
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_ni),
+      .d_i   (rd_gray_q),
+      .q_o   (wr_rd_gray)
+  );
 
   assign wr_full_o      = (wr_gray_q ^ wr_rd_gray) == FullDiff;
   assign wr_empty_o     = (wr_gray_q == wr_rd_gray);
@@ -94,14 +94,14 @@ module fdm_cdc_fifo
   // ---------------------------------------------------------------------------
   // Read side
   // ---------------------------------------------------------------------------
-  for (genvar i = 0; i < PtrBits; i++) begin : gen_wr_sync
-    fdm_sync u_sync (
-        .clk_i (rd_clk_i),
-        .rst_ni(rd_rst_ni),
-        .d_i   (wr_gray_q[i]),
-        .q_o   (rd_wr_gray[i])
-    );
-  end
+  fdm_sync #(
+      .Width(PtrBits)
+  ) u_wr_sync (
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_rst_ni),
+      .d_i   (wr_gray_q),
+      .q_o   (rd_wr_gray)
+  );
 
   assign rd_valid_o     = (rd_gray_q != rd_wr_gray);
   assign rd_data_o      = mem_q[rd_bin_q[SlotBits-1:0]];

@@ -198,14 +198,14 @@ module fdm_pktfifo
   ptr_t s_used;
   logic s_room;
 
-  for (genvar i = 0; i < PtrBits; i++) begin : gen_free_sync
-    fdm_sync u_sync (
-        .clk_i (s_clk_i),
-        .rst_ni(s_blk_rst_ni),
-        .d_i   (a_free_gray_q[i]),
-        .q_o   (s_free_gray[i])
-    );
-  end
+  fdm_sync #(
+      .Width(PtrBits)
+  ) u_free_sync (
+      .clk_i (s_clk_i),
+      .rst_ni(s_blk_rst_ni),
+      .d_i   (a_free_gray_q),
+      .q_o   (s_free_gray)
+  );
 
   always_ff @(posedge s_clk_i or negedge s_blk_rst_ni) begin
     if (!s_blk_rst_ni) begin
@@ -534,14 +534,14 @@ module fdm_pktfifo
   // ---------------------------------------------------------------------------
   ptr_t a_pub_q;
 
-  for (genvar i = 0; i < PtrBits; i++) begin : gen_pub_sync
-    fdm_sync u_sync (
-        .clk_i (aclk_i),
-        .rst_ni(a_rst_ni),
-        .d_i   (s_pub_gray_q[i]),
-        .q_o   (s_pub_sync[i])
-    );
-  end
+  fdm_sync #(
+      .Width(PtrBits)
+  ) u_pub_sync (
+      .clk_i (aclk_i),
+      .rst_ni(a_rst_ni),
+      .d_i   (s_pub_gray_q),
+      .q_o   (s_pub_sync)
+  );
 
   // Decode registered; reads zero during a flush while the stream pointer jumps.
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin

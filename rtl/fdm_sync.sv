@@ -1,15 +1,16 @@
-// Two-flop level synchronizer for single-bit signals crossing into clk_i.
+// Two-flop synchronizer for a level, or for a gray-coded bus that changes one bit at a time.
 module fdm_sync #(
-    parameter logic RstVal = 1'b0
+    parameter int unsigned Width = 1,
+    parameter logic [Width-1:0] RstVal = '0
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic d_i,
-    output logic q_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
 );
 
-  logic meta_q;
-  logic sync_q;
+  logic [Width-1:0] meta_q;
+  logic [Width-1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
