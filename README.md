@@ -81,8 +81,8 @@ Figures from fixed-seed runs; each line names the target that measured it.
 | bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 161 / 120 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
 | `make test`: 114 passed, 1 skipped (a robot-min-only module), wall time on 2 cores | 10 min 0 s | | ~10 min | `make test` under `taskset -c 0,1` |
-| cells / area / fakeregfile_128x64 macros | 176,784 / 36,229 um^2 / 38 | not run | - | `make synth` |
-| worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.628 / +3.042 / +5.905 / +0.713 ns | not run | >= 0 | `make synth` |
+| cells / area / fakeregfile_128x64 macros | 177,901 / 36,526 um^2 / 38 | not run | - | `make synth` |
+| worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.711 / +3.034 / +5.950 / +0.668 ns | not run | >= 0 | `make synth` |
 
 The benchmark lines are printed as `BENCH ...` and the synthesis summary as `SYNTH ...`;
 a benchmark that misses its target fails.
@@ -92,7 +92,7 @@ a benchmark that misses its target fails.
 One line each: what, and why it stands.
 
 - Timing is met before placement only: `make synth` times the synthesized netlist with
-  ideal clocks and no wire load (aclk +0.628 ns at 20-24 logic levels); placement,
+  ideal clocks and no wire load (aclk +0.711 ns at 21 logic levels); placement,
   routing, hold, the fast corner and recovery/removal were not run, robot-min was not
   synthesized, and the fakeregfile macro library has one (typical) corner only.
 - Coverage, formal proofs, mutants and a gate-level run of the synthesized netlist have
