@@ -23,8 +23,10 @@ lint-slang:
 	  slang -q -f $(RTL_F) --top $$top || exit 1; \
 	done
 
+# The venv's bin goes first on PATH: Verilator's build scripts call python3, which must
+# be the interpreter cocotb was installed for.
 test:
-	$(PYTHON) -m pytest -v -rA dv/tests
+	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA dv/tests
 
 elab:
 	@mkdir -p $(BUILD)
