@@ -70,7 +70,7 @@ Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` check
 
 ## Measured results
 
-Figures from fixed-seed runs; each line names the target that measured it.
+Figures from fixed-seed runs; each row names the make target that measured it.
 
 | figure | robot-main | robot-min | target | measured by |
 |---|---|---|---|---|
@@ -80,9 +80,9 @@ Figures from fixed-seed runs; each line names the target that measured it.
 | record AW after the packet's last data B, max cycles: full load / light load / light load with 50 % AWREADY back-pressure | 9 / 6 / 9 | 6 / 6 / 8 | <= 64 | `make test` (`top_bench.throughput`, `latency`, `latency_awready_backpressure`) |
 | bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 161 / 120 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
-| `make test`: 114 passed, 1 skipped (a robot-min-only module), wall time on 2 cores | 10 min 0 s | | ~10 min | `make test` under `taskset -c 0,1` |
-| cells / area / fakeregfile_128x64 macros | 177,901 / 36,526 um^2 / 38 | not run | - | `make synth` |
-| worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.711 / +3.034 / +5.950 / +0.668 ns | not run | >= 0 | `make synth` |
+| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 118 passed, 1 skipped (a robot-min-only module); whole run | 12 min 41 s | | aim 10 min | `.ci/run` |
+| cells / area / fakeregfile_128x64 macros | 179,947 / 36,713 um^2 / 38 | not run | - | `make synth` |
+| worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.771 / +3.039 / +6.063 / +0.803 ns | not run | >= 0 | `make synth` |
 
 The benchmark lines are printed as `BENCH ...` and the synthesis summary as `SYNTH ...`;
 a benchmark that misses its target fails.
@@ -92,9 +92,11 @@ a benchmark that misses its target fails.
 One line each: what, and why it stands.
 
 - Timing is met before placement only: `make synth` times the synthesized netlist with
-  ideal clocks and no wire load (aclk +0.711 ns at 21 logic levels); placement,
+  ideal clocks and no wire load (aclk +0.771 ns at 20 logic levels); placement,
   routing, hold, the fast corner and recovery/removal were not run, robot-min was not
   synthesized, and the fakeregfile macro library has one (typical) corner only.
+- CI takes 12 min 41 s on two cores against its ten-minute aim; most of it is the
+  robot-main simulations and four Verilator builds, and no test was shortened to fit.
 - Coverage, formal proofs, mutants and a gate-level run of the synthesized netlist have
   no make target yet; most cover points in the specification's test plan are planned,
   not written.
