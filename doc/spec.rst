@@ -609,8 +609,7 @@ Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
 Cover points
 ~~~~~~~~~~~~
 
-Concurrent ``cover property`` in the unit named; *exists* marks those in the RTL
-now, the rest are to be added.
+Concurrent ``cover property`` in the unit named; *exists* marks those in the RTL.
 
 =================================== ================== =========================================== ======
 cover point                         unit               event                                       state
@@ -620,32 +619,35 @@ cover point                         unit               event                    
 ``c_runt_end``                      fdm_ingress        runt ends                                   exists
 ``c_stall_hold``                    fdm_ingress        first beat held by the stall policy         exists
 ``c_flush_mid``                     fdm_ingress        flush while a claimed packet is open        exists
-publish capped                      fdm_pktfifo        published pointer held at the oldest end    planned
-FIFO full                           fdm_pktfifo        ``pk_ready`` low for row space              planned
-residue row                         fdm_pktfifo        last beat leaves a partial row to write     planned
-status FIFO full                    fdm_pktfifo        last beat waits for a status entry          planned
-split at 4 KiB                      fdm_burst_size     ``n`` set by the page limit                 planned
-one-beat burst, both masks          fdm_burst_size     first and last mask on one beat             planned
-buffer-end clamp                    fdm_burst_size     last burst set by the buffer, not packet    planned
-HALTED discard                      fdm_burst_size     row freed or status popped while HALTED     planned
-reserve holds data                  fdm_burst          data request refused, record granted        planned
-all slots taken                     fdm_burst          ``used = WrSlots``                          planned
-fill grant                          fdm_burst_arb      grant outside the turn while owner refills  planned
-poison slot entered                 fdm_desc           reject or R error enters a slot             planned
-entry behind poison                 fdm_desc           valid read entering after a poison          planned
-early RLAST                         fdm_desc           RLAST on beat 0 of a two-beat read (min)    planned
-R interleaved                       fdm_desc           beats of two IDs alternate (min)            planned
-fetch window full                   fdm_desc           fetch - HEAD = ring size, TAIL ahead        planned
-error while DRAINING                fdm_chctl          cause recorded after the drain began        planned
-soft reset from each state          fdm_chctl          DRAINING entered from each of four states   planned
-HEAD wraps                          fdm_chctl          HEAD 0xFFFF -> 0                            planned
-record dropped at drain             fdm_cpl            record request dropped by ``rec_drop``      planned
-eight records due                   fdm_cpl            every channel has a record due (main)       planned
-unexpected B                        fdm_cpl            B with nothing outstanding                  planned
-W1C meets set                       fdm_wb             clear and new event in one cycle            planned
-coalesce by count, by time          fdm_wb_irq         ``hit_count``; ``hit_time``                 planned
-ERR on ring write                   fdm_wb_ch          ring register written while enabled         planned
+``c_pub_capped``                    fdm_pktfifo        published pointer held at the oldest end    exists
+``c_rows_full``                     fdm_pktfifo        ``pk_ready`` low for row space              exists
+``c_residue_row``                   fdm_pktfifo        last beat leaves a partial row to write     exists
+``c_status_full``                   fdm_pktfifo        last beat waits for a status entry          exists
+``c_page_split``                    fdm_burst_size     ``n`` set by the page limit                 exists
+``c_one_beat_masks``                fdm_burst_size     first and last mask on one beat             exists
+``c_buf_end_clamp``                 fdm_burst_size     last burst set by the buffer, not packet    exists
+``c_halt_discard``                  fdm_burst_size     row freed or status popped while HALTED     exists
+``c_reserve_holds_data``            fdm_burst          data request refused, record granted        exists
+``c_slots_all_used``                fdm_burst          ``used = WrSlots``                          exists
+``c_fill_grant``                    fdm_burst_arb      grant outside the turn while owner refills  exists
+``c_poison_enter``                  fdm_desc           reject or R error enters a slot             exists
+``c_behind_poison``                 fdm_desc           valid read entering after a poison          exists
+``c_early_rlast``                   fdm_desc           RLAST on beat 0 of a two-beat read (min)    exists
+``c_r_interleaved``                 fdm_desc           beats of two IDs alternate (min)            exists
+``c_fetch_window_full``             fdm_desc           fetch - HEAD = ring size, TAIL ahead        exists
+``c_err_in_drain``                  fdm_chctl          cause recorded after the drain began        exists
+``c_drain_from_*``                  fdm_chctl          DRAINING entered from each of four states   exists
+``c_head_wrap``                     fdm_chctl          HEAD 0xFFFF -> 0                            exists
+``c_rec_drop``                      fdm_cpl            record request dropped by ``rec_drop``      exists
+``c_all_rec_due``                   fdm_cpl            every channel has a record due (main)       exists
+``c_unexp_b``                       fdm_cpl            B with nothing outstanding                  exists
+``c_w1c_meets_set``                 fdm_wb             clear and new event in one cycle            exists
+``c_coal_count``, ``c_coal_time``   fdm_wb_irq         ``hit_count``; ``hit_time``                 exists
+``c_ring_wr_locked``                fdm_wb_ch          ring register written while enabled         exists
 =================================== ================== =========================================== ======
+
+The covers are counted by Verilator with ``--coverage-user`` in a coverage run, which
+has no make target yet.
 
 Departures from the architecture plan
 -------------------------------------

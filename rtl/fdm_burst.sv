@@ -374,6 +374,11 @@ module fdm_burst
   a_awq_count :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     int'(awq_count) + int'(aw_valid_q) <= int'(used_q));
+
+  c_reserve_holds_data :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) (req != '0) && !data_ok_q && rec_grant);
+  c_slots_all_used :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) used_q == SlotBits'(Cfg.WrSlots));
 `endif
 
 endmodule

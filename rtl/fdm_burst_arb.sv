@@ -117,6 +117,9 @@ module fdm_burst_arb #(
   a_turn_range :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     int'(turn_q) < NumCh && int'(fill_q) < NumCh);
+
+  c_fill_grant :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) gnt_valid_o && !turn_req && turn_busy);
 `endif
 
 endmodule

@@ -400,6 +400,21 @@ module fdm_burst_size
     round_pend_q |=> buf_left_q == chk_buf_rows_q);
   a_hd_pop_valid :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) grant_i |-> act_q && hd_valid_i);
+
+  // The page limit alone set n: below MAX_BURST, buffer rows and packet rows.
+  c_page_split :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) grant_i && $past(
+      (s1_page_q < s1_max_q) && (s1_page_q < s1_buf_q) && (s1_page_q < s1_pkt_q)
+  ));
+  c_one_beat_masks :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i && (n_q == BeatsBits'(1)) && (strb_first_q != '1) && (strb_last_q != '1));
+  // The packet filled its buffer, so the buffer's end bounds the last burst.
+  c_buf_end_clamp :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i && buf_last_q && (st_bytes_i == hd_len_i));
+  c_halt_discard :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) disc_step || disc_pop);
 `endif
 
 endmodule

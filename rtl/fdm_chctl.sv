@@ -325,6 +325,24 @@ module fdm_chctl
     flush_q |-> tags_empty_i && !rec_busy_i);
   a_no_b_in_flush :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) flush_q |-> !b_pop_i);
+
+  c_err_in_drain :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    (state_q == StDraining) && err_valid && (cause_q == CauseNone));
+  c_drain_from_disabled :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    (state_q == StDisabled) && (state_d == StDraining));
+  c_drain_from_running :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    (state_q == StRunning) && (state_d == StDraining));
+  c_drain_from_paused :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    (state_q == StPaused) && (state_d == StDraining));
+  c_drain_from_halted :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    (state_q == StHalted) && (state_d == StDraining));
+  c_head_wrap :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) head_adv && (head_q == '1));
 `endif
 
 endmodule

@@ -457,6 +457,16 @@ module fdm_cpl
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       flush[i] |-> !tag_push[i] && !rd_issue_ch[i]);
   end
+
+  // A queued, in-flight or landing record request of a draining channel.
+  c_rec_drop :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    (recq_valid_q[0] && !rec_ready_i && rec_drop[recq_q[0].ch]) ||
+      (recq_valid_q[1] && rec_drop[recq_q[1].ch]) || (rd_valid_q && rec_drop[rd_ch_q]));
+  c_all_rec_due :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) &rec_due);
+  c_unexp_b :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) b_unexp);
 `endif
 
 endmodule

@@ -598,6 +598,29 @@ module fdm_desc
     a_flush_idle :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       ch_flush_i[c] |-> pending_q[c] == '0 && out_q[c] == '0);
+    // TAIL past a full window is an overrun; fetch must stop at the window (R7).
+    c_fetch_window_full :
+    cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      gen_ch[c].run_or_pause && (gen_ch[c].fetch_dist == size_q[c]) &&
+        (gen_ch[c].tail_dist > gen_ch[c].fetch_dist));
+  end
+
+  c_poison_enter :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) c_valid_q && (c_cause != CauseNone));
+  c_behind_poison :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    c_valid_q && (c_cause == CauseNone) && stop_q[c_ch_q]);
+
+  if (BeatsPerDesc == 2) begin : gen_two_beat_cov
+    c_early_rlast :
+    cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      (a_hit != '0) && !a_exp_last && r_q.last);
+    for (genvar c = 0; c < NumCh; c++) begin : gen_ch_cov
+      // A beat of another ID lands between beats 0 and 1 of channel c's read.
+      c_r_interleaved :
+      cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+        (a_hit != '0) && !a_hit[c] && gen_two_beat.beat_q[c]);
+    end
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

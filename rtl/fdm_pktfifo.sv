@@ -613,6 +613,18 @@ module fdm_pktfifo
   a_pend_alone :
   assert property (disable iff (!s_blk_rst_ni) pend_q |-> !pk_hs);
 
+  // Publish would step but is held at the end row of the oldest unpopped status.
+  c_pub_capped :
+  cover property (disable iff (!s_blk_rst_ni)
+    !s_flush_q && (s_pub_q != commit_ptr_q) && !st_empty_seen && (s_pub_q == st_oldest.end_ptr));
+  c_rows_full :
+  cover property (disable iff (!s_blk_rst_ni) pk_valid_i && !s_hold && !pend_q && !s_room);
+  c_residue_row :
+  cover property (disable iff (!s_blk_rst_ni) pkt_end && residue);
+  c_status_full :
+  cover property (disable iff (!s_blk_rst_ni)
+    pk_valid_i && pk_last_i && st_full && !s_hold && !pend_q && s_room);
+
   // Ingress contract: a beat holds until taken; only a flush withdraws it.
   logic [              8*InBytes+6:0] pk_ctl_prev_q;
   logic                               pk_ctl_same;

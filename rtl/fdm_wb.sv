@@ -270,6 +270,9 @@ module fdm_wb
     ((irq_status_q | irq_enable_q) & ~IrqMask) == '0);
   a_one_channel :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) $onehot0(ch_acc));
+
+  c_w1c_meets_set :
+  cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) (irq_clear & irq_set) != '0);
 `endif
 
 endmodule

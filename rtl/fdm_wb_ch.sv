@@ -384,6 +384,11 @@ module fdm_wb_ch
   a_core_down_clears :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     !core_up_i |=> !enable_q && !sr_req_q && (tail_q == '0) && disabled_q);
+
+  c_ring_wr_locked :
+  cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    acc_i && we_i && !disabled_q &&
+      ((off_i == ChRingBaseLo) || (off_i == ChRingBaseHi) || (off_i == ChRingLog2)));
 `endif
 
 endmodule

@@ -71,6 +71,11 @@ module fdm_wb_irq
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire_q |-> $past(
       !rebase_i && (hit_count || hit_time)
   ));
+
+  c_coal_count :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !rebase_i && hit_count);
+  c_coal_time :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !rebase_i && hit_time);
 `endif
 
 endmodule
