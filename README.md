@@ -98,8 +98,9 @@ One line each: what, and why it stands.
 - CI takes 12 min 41 s on two cores against its ten-minute aim; most of it is the
   robot-main simulations and four Verilator builds, and no test was shortened to fit.
 - Coverage, formal proofs, mutants and a gate-level run of the synthesized netlist have
-  no make target yet; most cover points in the specification's test plan are planned,
-  not written.
+  no make target yet; the test plan's cover points are written as `cover property` in the
+  RTL, but which of them the suite hits is not measured (a scratch coverage run of two
+  modules hit 12 of 30).
 - The completion unit's packet-info store holds 2 x write-slots packets per channel; the
   bound is asserted (`a_pkt_no_overflow`), not proven.
 - A completion record can wait for a B when more records are due than the record
