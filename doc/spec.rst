@@ -159,8 +159,12 @@ Packet path in brief
 *Ingress.* The monitor and packer sit in front of the skid, on the raw bus. The
 claim stage works off the skid's output flops and the token head (see
 `Departures from the architecture plan`_). A packet takes the head token at its
-first beat if the channel is RUNNING; the commit point is min(RUNT_MIN latched at
-the first beat, buffer length), and never zero bytes.
+first beat if the channel is RUNNING. RUNT_MIN (latched at the first beat) is
+compared with the kept bytes the packet brings on the stream, bytes cut by
+truncation included: the packet commits when that count reaches RUNT_MIN, so a
+packet longer than a buffer shorter than RUNT_MIN is delivered truncated, and a
+packet below RUNT_MIN is a runt whatever the buffer length. Zero bytes never
+commit.
 
 *Packet FIFO.* A packet starts on a new row at byte offset ``addr mod B``, so row
 k is the memory beat at the buffer's beat address + k. ``wr_ptr`` runs ahead of

@@ -231,7 +231,7 @@ module fdm_ingress
   logic                      commit_q;
   logic       [ LenBits-1:0] room_q;  // buffer bytes left
   logic       [ LenBits-1:0] bytes_q;  // bytes written
-  logic       [RuntBits-1:0] to_commit_q;  // bytes left to the commit point
+  logic       [RuntBits-1:0] to_commit_q;  // stream bytes left to the commit point
   fdm_flags_t                flags_q;
   logic       [  TsBits-1:0] ts_q;
   logic                      offer_q;  // pk beat offered and not taken last cycle
@@ -249,7 +249,6 @@ module fdm_ingress
   logic                      op_done;
   logic       [RuntBits-1:0] runt_sel;
   logic       [RuntBits-1:0] runt_one;
-  logic       [RuntBits-1:0] target;
   logic       [RuntBits-1:0] to_commit;
   logic       [ LenBits-1:0] room;
   logic                      fits;
@@ -288,18 +287,20 @@ module fdm_ingress
   assign op_done    = head_valid && proceed;
   assign head_pop   = op_done && !(op_close && head.beat);
 
-  // Commit point min(RUNT_MIN, token length); never at zero bytes.
+  // Commit point: RUNT_MIN kept bytes received on the stream, those cut by truncation
+  // included, so a buffer shorter than RUNT_MIN still commits a long packet (it then
+  // holds at most RUNT_MIN bytes of speculative rows); never at zero bytes.
   assign runt_sel   = offer_q ? runt_hold_q : runt_min_i;
   assign runt_one   = (runt_sel == '0) ? RuntBits'(1) : runt_sel;
-  assign target     = (tok_len_i < LenBits'(runt_one)) ? tok_len_i[RuntBits-1:0] : runt_one;
-  assign to_commit  = op_first ? target : to_commit_q;
+  assign to_commit  = op_first ? runt_one : to_commit_q;
 
   // Truncation: take no more than the buffer bytes left.
   assign room       = op_first ? tok_len_i : room_q;
   assign fits       = (room[LenBits-1:NbBits] != '0) || (room[NbBits-1:0] >= op_nbytes);
   assign take       = fits ? op_nbytes : room[NbBits-1:0];
 
-  assign commit_now = (!op_first && commit_q) || ((take != '0) && (to_commit <= RuntBits'(take)));
+  assign commit_now = (!op_first && commit_q) ||
+                      ((op_nbytes != '0) && (to_commit <= RuntBits'(op_nbytes)));
   assign bytes_next = (op_first ? '0 : bytes_q) + LenBits'(take);
 
   always_comb begin
@@ -341,7 +342,7 @@ module fdm_ingress
         commit_q     <= commit_now;
         room_q       <= room - LenBits'(take);
         bytes_q      <= bytes_next;
-        to_commit_q  <= to_commit - RuntBits'(take);
+        to_commit_q  <= to_commit - RuntBits'(op_nbytes);
         flags_q      <= flags_now;
         if (op_first) begin
           ts_q <= head.ts;

@@ -85,9 +85,12 @@ class PacketRules:
                 if pkt.flags & flag:
                     self.count(name)
             n = len(pkt.data)
-            # Commit point: min(RUNT_MIN latched at the first beat, token length); zero bytes never commit.
-            if n == 0 or n < min(pkt.runt_min, length):
+            # Runt: fewer stream bytes than RUNT_MIN latched at the first beat, bytes cut by
+            # truncation included; zero bytes never commit. Its flags still count.
+            if n == 0 or n < pkt.runt_min:
                 self.count("DROP_RUNT")
+                if n > length:
+                    self.count("TRUNC")
                 self.runts += 1
                 self.runt_offsets.add(off)
                 continue  # keeps its token
