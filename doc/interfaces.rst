@@ -43,10 +43,12 @@ Ingress to packet FIFO (stream domain, per channel)
 pk_first     first beat of a packet that holds a token; the packer starts a new
              row at byte offset ``pk_off`` (the token's start offset)
 pk_data      kept bytes packed to the low end, first byte in [7:0]
-pk_nbytes    0..4 bytes valid in ``pk_data`` (0 on an empty final beat)
-pk_commit    the packet has reached its commit point, this beat's bytes
-             included: bytes >= min(RUNT_MIN latched at the first beat, token
-             length). Once high it stays high to the packet's end.
+pk_nbytes    0..4 bytes valid in ``pk_data``; 0 on an empty final beat and on
+             beats whose bytes are all past ``tok_len`` (truncated)
+pk_commit    the packet has reached its commit point, this beat included: kept
+             stream bytes, truncated ones too, >= RUNT_MIN latched at the first
+             beat. It may ride a beat with ``pk_nbytes = 0``. Once high it stays
+             high to the packet's end.
 pk_last      packet ends with this beat
 pk_runt      with ``pk_last``: the packet never committed; the packer rewinds
              ``wr_ptr`` to ``commit_ptr``; no status entry; token kept

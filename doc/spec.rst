@@ -701,8 +701,6 @@ Departures from the architecture plan
        soft-reset request and echo still ride in the snapshots.
    * - Cause and ERR_INDEX stay readable after the soft reset, until the next start.
      - Software reads the cause after it has reset the channel.
-   * - The commit point is min(RUNT_MIN, buffer length), not RUNT_MIN.
-     - A buffer shorter than RUNT_MIN would otherwise make every packet in it a runt.
    * - A channel leaves DISABLED only once enable has been seen low since its last soft
        reset, and resets the control domain did not request (``wb_rstn``,
        ``s_rstn[i]``) toggle ``rst_done`` so it clears enable and TAIL (``fdm_chctl``,
