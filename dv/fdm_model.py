@@ -504,13 +504,14 @@ class FdmModel:
         self._count_flags(c, pkt, not maybe_drop or self.flags_count_drops)
         nbytes = len(pkt.data)
         runt_min = c.runt_min if pkt.runt_min is None else pkt.runt_min
-        if nbytes == 0 or nbytes < min(runt_min, desc.length):
+        trunc = nbytes > desc.length
+        if trunc:
+            c.cnt["TRUNC"].add(not maybe_drop)  # a runt longer than its buffer counts it too
+        # RUNT_MIN against every kept byte the packet brought, truncated ones included
+        if nbytes == 0 or nbytes < runt_min:
             c.cnt["DROP_RUNT"].add(not maybe_drop)
             return True  # keeps its descriptor
         n = min(nbytes, desc.length)
-        trunc = nbytes > desc.length
-        if trunc:
-            c.cnt["TRUNC"].add(not maybe_drop)
         flags = pkt.flags | (Flag.TRUNC if trunc else 0)
         c.claim += 1
         self._accept(ch, seq, desc, pkt.data[:n], flags, pkt.ts, maybe)

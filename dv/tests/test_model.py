@@ -83,11 +83,23 @@ def test_runt_keeps_descriptor():
     assert m.head(0) == 1
 
 
-def test_runt_threshold_is_capped_by_buffer_length():
-    m = setup(descs=((BUF, 32),), runt_min=64)
-    m.packet(0, RawPacket(payload(40), ts=4))  # 40 >= min(64, 32): truncated, not a runt
-    assert m.counters(0)["DROP_RUNT"] == 0
-    assert m.records(0)[0]["bytes"] == 32 and m.records(0)[0]["flags"] == Flag.TRUNC
+def test_runt_min_counts_truncated_bytes_with_short_buffers():
+    bufs = [BUF + 0x100 * k for k in range(3)]
+    m = setup(log2=3, descs=[(a, 64) for a in bufs], runt_min=128)
+    m.packet(0, RawPacket(payload(1000, 1), ts=1))  # delivered, 64 bytes, TRUNC
+    m.packet(0, RawPacket(payload(100, 2), ts=2))   # 100 < 128 kept bytes: runt, TRUNC counts
+    m.packet(0, RawPacket(payload(128, 3), ts=3))   # exactly RUNT_MIN: into the runt's buffer
+    m.packet(0, RawPacket(payload(127, 4), ts=4))   # runt
+    m.packet(0, RawPacket(b"", ts=5))               # zero bytes: runt, not truncated
+    m.packet(0, RawPacket(payload(300, 6), ts=6))   # into the buffer both runts left
+    assert m.records(0) == [{"index": i, "ts": ts, "bytes": 64, "flags": Flag.TRUNC}
+                            for i, ts in enumerate((1, 3, 6))]
+    for addr, seed, ts in zip(bufs, (1, 3, 6), (1, 3, 6)):
+        assert image_at(m, addr, 64) == payload(64, seed)
+        assert addr + 64 not in m.expected_bytes()
+    assert image_at(m, RING + 16, 16) == rec(3, 64, Flag.TRUNC)
+    assert m.counters(0)["DROP_RUNT"] == 3 and m.counters(0)["TRUNC"] == 5
+    assert m.head(0) == 3
 
 
 def test_zero_byte_packet_is_runt_at_runt_min_1():
