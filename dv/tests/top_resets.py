@@ -1,0 +1,929 @@
+"""Resets the control domain did not request (s_rstn, wb_rstn, aresetn), seen from the
+other domains: drains, register writes around them, coalescing, sub-cycle pulses and
+reset edges at many clock phases. Expectations from the specification and the model."""
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+import fdm_cfg
+from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, CTRL_WEIGHT_LSB, State, ch_reg
+from fdm_env import ACLK_NS, S_CLK_NS, WB_CLK_NS, FdmEnv, test_seed
+from fdm_irq_model import ERR_LSB
+
+WB_PS = int(WB_CLK_NS * 1000)
+SHORT_PS = 500                   # shorter than one period of every clock
+LONG_PS = 40_000                 # four wb_clk cycles
+ORDERED_BEFORE_PS = 3 * WB_PS    # a write ACKed this soon after s_rstn falls may be undone
+# aclk cycles from a reset input falling to the core acting on it (synchronizer, state
+# register, the four cycles DRAINING gives the units)
+RESET_SEEN_CYCLES = 64
+STATE_MASK = 0x7
+# aclk, s_clk and wb_clk rise together every 10 ns; phases are offsets from such an instant
+CLOCK_GRID_PS = 10_000
+clock_origin_ps = None      # set by check_clock_grid()
+
+
+# --------------------------------------------------------------------------- helpers
+
+class Findings(list):
+    """Rule violations, logged as they are found so that a later failure keeps them."""
+
+    def append(self, line):
+        cocotb.log.error("%s", line)
+        super().append(line)
+
+    def __iadd__(self, lines):
+        for line in lines:
+            self.append(line)
+        return self
+
+
+def report(errors):
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+async def final_check(env, errors):
+    """FdmEnv.check() as one more finding, then every finding fails the test."""
+    try:
+        await env.check()
+    except AssertionError as failure:
+        errors.append(f"end-of-test check: {failure}")
+    report(errors)
+
+
+def now_ps():
+    return int(get_sim_time("ps"))
+
+
+async def check_clock_grid(dut):
+    """Find an instant where aclk, s_clk and wb_clk rise together (FdmEnv starts them at
+    once, each high first); at_phase() counts from it."""
+    global clock_origin_ps
+    await RisingEdge(dut.wb_clk)
+    origin = now_ps()
+    for name, period_ns in (("aclk", ACLK_NS), ("s0_clk", S_CLK_NS)):
+        await RisingEdge(getattr(dut, name))
+        assert (now_ps() - origin) % int(period_ns * 1000) == 0, \
+            f"{name} does not rise with wb_clk every {CLOCK_GRID_PS} ps"
+    clock_origin_ps = origin
+
+
+async def at_phase(offset_ps, lead_ps=20_000):
+    """Wait until offset_ps past the next common rising edge that is at least lead_ps away."""
+    now = now_ps()
+    k = -(-(now + lead_ps - clock_origin_ps - offset_ps) // CLOCK_GRID_PS)
+    await Timer(clock_origin_ps + k * CLOCK_GRID_PS + offset_ps - now, unit="ps")
+
+
+class Fall:
+    """When a reset input fell: sim time and the memory's aclk count."""
+
+    def __init__(self, env):
+        self.ps = now_ps()
+        self.cycle = env.mem.cycle
+
+
+async def pulse(env, kind, ch=None, width_ps=LONG_PS, phase_ps=None):
+    """Pull s_rstn[ch] ("s"), wb_rstn ("wb") or aresetn ("a") low for width_ps, at phase_ps
+    past a common clock edge if given. The model takes the reset at the fall, as FdmEnv's
+    pulses do. For "wb" and "a" the caller holds the register bus."""
+    if phase_ps is not None:
+        await at_phase(phase_ps)
+    dut, model, num_ch = env.dut, env.model, env.cfg.num_ch
+    if kind == "s":
+        signal = getattr(dut, f"s{ch}_rstn")
+        mid_packet = env.monitors[ch].open        # before the reset clears the monitor
+        signal.value = 0
+        model.stream_reset(ch, mid_packet)
+        env.tail[ch] = 0
+        env.ctrl[ch] &= ~CTRL_ENABLE
+    elif kind == "wb":
+        signal = dut.wb_rstn
+        open_now = [c for c, mon in env.monitors.items() if mon.open]   # framing is kept
+        signal.value = 0
+        model.wb_reset(mid_packet=open_now)
+        for c in range(num_ch):
+            env.tail[c] = 0
+            env.ctrl[c] = 0
+    else:
+        assert not any(mon.open for mon in env.monitors.values()), "aresetn with a packet open"
+        signal = dut.aresetn
+        signal.value = 0
+        model.block_reset()
+        for c in range(num_ch):
+            env.tail[c] = 0
+            env.ctrl[c] &= ~CTRL_ENABLE
+    fall = Fall(env)
+    await Timer(width_ps, unit="ps")
+    signal.value = 1
+    return fall
+
+
+class WbResponses:
+    """The wb_clk edge that last set ACK or ERR (sampled after the edge): under the bus
+    lock, the answer to the operation that just returned."""
+
+    def __init__(self, env):
+        self.env = env
+        self.last = (0, 0)     # (ps, aclk count)
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.wb_clk)
+            await ReadOnly()
+            if dut.wb_ack.value == 1 or dut.wb_err.value == 1:
+                self.last = (now_ps(), self.env.mem.cycle)
+
+
+async def timed_write(env, responses, addr, value):
+    """(err, ps, aclk count) of one register write, timed at the edge that answered it."""
+    err = await env.reg_write(addr, value)
+    ps, cycle = responses.last
+    return err, ps, cycle
+
+
+def open_writes(env, ch):
+    """AWs of ch on the bus without their B."""
+    answered = {entry["aw"] for entry in env.mem.b_log}
+    return [aw for k, aw in enumerate(env.mem.aw_log) if aw["id"] == ch and k not in answered]
+
+
+def data_in_flight(env, ch):
+    lo, hi = env.record_region(ch)
+    return sum(1 for aw in open_writes(env, ch) if not lo <= aw["addr"] < hi)
+
+
+def bus_starts(env, ch, after, until):
+    """AW and AR of ch first offered in (after, until], as error lines."""
+    lines = []
+    for kind, log in (("AW", env.mem.aw_log), ("AR", env.mem.ar_log)):
+        lines += [f"{kind} of ch{ch} at {entry['addr']:#x} offered at aclk {entry['cycle_valid']}"
+                  for entry in log if entry["id"] == ch and after < entry["cycle_valid"] <= until]
+    return lines
+
+
+def check_all_writes_done(env, errors):
+    answered = {entry["aw"] for entry in env.mem.b_log}
+    for k, aw in enumerate(env.mem.aw_log):
+        if aw["w_last"] is None:
+            errors.append(f"AW {k} id {aw['id']} addr {aw['addr']:#x}: W never reached WLAST")
+        if k not in answered:
+            errors.append(f"AW {k} id {aw['id']} addr {aw['addr']:#x}: no B")
+
+
+class Sender:
+    """Sends packets on one channel until stopped; gap_ns of idle before each."""
+
+    def __init__(self, env, ch, lengths, gap_ns=0):
+        self.env = env
+        self.ch = ch
+        self.lengths = lengths
+        self.gap_ns = gap_ns
+        self.stopped = False
+        self.sent = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        for length in self.lengths:
+            if self.gap_ns:
+                await Timer(self.gap_ns, unit="ns")
+            if self.stopped:
+                break
+            await self.env.send(self.ch, self.env.rng.randbytes(length))
+            await self.env.sources[self.ch].wait()
+            self.sent += 1
+
+    async def join(self):
+        await self.task
+
+
+async def quiesce(env, senders, timeout_ns=50_000):
+    """Stop the senders and return once each is finished or has its packet on the wire, so
+    that no packet starts during the reset that follows."""
+    for sender in senders:
+        sender.stopped = True
+    start = get_sim_time("ns")
+    while not all(s.task.done() or env.monitors[s.ch].open for s in senders):
+        await RisingEdge(env.dut.aclk)
+        assert get_sim_time("ns") - start < timeout_ns, "stimulus: a sender never settled"
+
+
+def buffer_lengths(plan):
+    return [(n + 3) & ~3 for n in plan]
+
+
+async def traffic_until_writes_in_flight(env, ch, count, lengths, timeout_ns=100_000):
+    """Post count buffers and stream into them until a packet has gone and data writes of
+    the next are on the bus; the sender is then stopped (quiesced)."""
+    rng, beat = env.rng, env.cfg.beat_bytes
+    plan = [rng.randint(*lengths) for _ in range(count)]
+    await env.post_buffers(ch, buffer_lengths(plan), range(0, beat, 4))
+    sender = Sender(env, ch, plan)
+    start = get_sim_time("ns")
+    while not (sender.sent >= 1 and data_in_flight(env, ch)):
+        await RisingEdge(env.dut.aclk)
+        assert not sender.task.done() and get_sim_time("ns") - start < timeout_ns, \
+            f"stimulus: ch{ch} never had data writes in flight"
+    await quiesce(env, [sender])
+    return sender
+
+
+async def send_and_settle(env, ch, count, lengths=(16, 600)):
+    """Post count buffers, send a packet into each and wait until they are done."""
+    plan = [env.rng.randint(*lengths) for _ in range(count)]
+    await env.post_buffers(ch, buffer_lengths(plan), range(0, env.cfg.beat_bytes, 4))
+    for length in plan:
+        await env.send(ch, env.rng.randbytes(length))
+    await env.wait_settled()
+
+
+async def send_plans(env, plans):
+    """Send every channel's packets at once and wait until all are done."""
+    async def one(ch, plan):
+        for length in plan:
+            await env.send(ch, env.rng.randbytes(length))
+    tasks = [cocotb.start_soon(one(ch, plan)) for ch, plan in plans.items()]
+    for task in tasks:
+        await task
+    await env.wait_settled()
+
+
+async def await_drain(env, ch, fall, errors, label, probe=(("TAIL", 0),), first_probe=(),
+                      timeout_ns=40_000, grace_ns=3_000):
+    """Poll ch after the reset at `fall` until its drain has ended: CTRL.soft_reset 0, no
+    write of ch open, STATUS not DRAINING and, once grace_ns have passed, whatever state
+    it shows. While CTRL.soft_reset reads 1 the probe writes are tried (first_probe on the
+    first poll): each must get ERR if CTRL still reads soft_reset = 1 after it (R1); an
+    ACKed one goes to the model, so it must stick. CTRL.soft_reset must not read 0 while
+    the core still drains (a write of ch open, or STATUS DRAINING). Returns the aclk count
+    at the end, or None after timeout_ns."""
+    found = set()
+
+    def once(key, line):
+        if key not in found:
+            found.add(key)
+            errors.append(f"{label}: {line}")
+
+    start = get_sim_time("ns")
+    attempts = list(first_probe) or list(probe)
+    polls = pending_polls = 0
+    while True:
+        polls += 1
+        since_ns = (now_ps() - fall.ps) / 1000   # the read is answered later still
+        ctrl = await env.ch_read(ch, "CTRL")
+        writes = open_writes(env, ch)
+        status = await env.ch_read(ch, "STATUS")
+        state = status & STATE_MASK
+        judged = since_ns * 1000 > ORDERED_BEFORE_PS
+        if not ctrl & CTRL_SOFT_RESET and judged:
+            if writes:
+                once("open", f"ch{ch} CTRL.soft_reset reads 0 {since_ns:.0f} ns after the fall "
+                             f"while {len(writes)} of its writes have no B, so its drain cannot "
+                             "have ended")
+            if state == State.DRAINING:
+                once("draining", f"ch{ch} CTRL.soft_reset reads 0 {since_ns:.0f} ns after the "
+                                 "fall, then STATUS shows DRAINING")
+        if not ctrl & CTRL_SOFT_RESET:
+            waited = get_sim_time("ns") - (fall.ps / 1000)
+            if not writes and state != State.DRAINING and \
+                    (state == State.DISABLED or waited > grace_ns):
+                break
+        else:
+            pending_polls += 1
+        if ctrl & CTRL_SOFT_RESET and attempts:
+            results = []
+            for name, value in attempts:
+                judged = now_ps() - fall.ps > ORDERED_BEFORE_PS   # answered later still
+                err = await env.reg_write(ch_reg(ch, name), value)
+                results.append((name, value, err, judged))
+                if not err:
+                    model_err, _ = env.model.reg_write(ch, name, value)
+                    assert not model_err
+                    if name == "TAIL":
+                        env.tail[ch] = value & 0xFFFF
+                    elif name == "CTRL":
+                        env.ctrl[ch] = value
+            if await env.ch_read(ch, "CTRL") & CTRL_SOFT_RESET:
+                for name, value, err, judged in results:
+                    if judged and not err:
+                        once(f"ack {name}", f"ch{ch} {name} <= {value:#x} ACKed while "
+                                            f"CTRL.soft_reset reads 1 before and after")
+            attempts = list(probe)
+        if get_sim_time("ns") - start > timeout_ns:
+            errors.append(f"{label}: ch{ch} drain not over after {timeout_ns} ns: CTRL {ctrl:#x} "
+                          f"STATUS {status:#x}, {len(writes)} writes open")
+            return None
+    end = env.mem.cycle
+    cocotb.log.info("%s: ch%d drain seen over %.0f ns after the fall; soft_reset read 1 in "
+                    "%d of %d polls", label, ch, (now_ps() - fall.ps) / 1000, pending_polls, polls)
+    for aw in env.mem.aw_log:
+        if aw["id"] == ch and aw["cycle_valid"] <= fall.cycle and aw["w_last"] is None:
+            once("wlast", f"ch{ch} AW at {aw['addr']:#x} before the reset never reached WLAST")
+    return end
+
+
+async def check_against_model(env, ch, errors, label, head=0):
+    """CTRL.enable, TAIL, state and HEAD after a drain: as the model has them. False when
+    state or HEAD differ, so that the block and the model have parted."""
+    model = env.model
+    ctrl = await env.ch_read(ch, "CTRL")
+    tail = await env.ch_read(ch, "TAIL")
+    status = await env.ch_read(ch, "STATUS")
+    got_head = await env.ch_read(ch, "HEAD")
+    want_enable = model.reg_read(ch, "CTRL") & CTRL_ENABLE
+    if ctrl & CTRL_ENABLE != want_enable:
+        errors.append(f"{label}: ch{ch} CTRL {ctrl:#x}, enable expected {want_enable}")
+    if tail != model.reg_read(ch, "TAIL"):
+        errors.append(f"{label}: ch{ch} TAIL {tail}, expected {model.reg_read(ch, 'TAIL')}")
+    if status & STATE_MASK != int(model.state(ch)):
+        errors.append(f"{label}: ch{ch} STATUS {status:#x}, expected {model.state(ch)!r}")
+    if got_head != head:
+        errors.append(f"{label}: ch{ch} HEAD {got_head}, expected {head}")
+    return status & STATE_MASK == int(model.state(ch)) and got_head == head
+
+
+async def stream_reset_round(env, ch, phase_ps, width_ps, errors, label):
+    """ch streams until writes are in flight; s_rstn[ch] falls at phase_ps for width_ps;
+    the drain must keep R1: soft_reset reads 1 and TAIL writes get ERR while pending, the
+    writes finish, then DISABLED with HEAD = TAIL = 0, enable 0, and no AW or AR once the
+    core has seen the reset. False if the drain never ended or left the channel
+    elsewhere than the model."""
+    sender = await traffic_until_writes_in_flight(env, ch, 6, (400, 2500))
+    fall = await pulse(env, "s", ch, width_ps, phase_ps)
+    assert open_writes(env, ch), f"{label}: stimulus: no write of ch{ch} open at the fall"
+    await sender.join()
+    if await await_drain(env, ch, fall, errors, label) is None:
+        return False
+    in_step = await check_against_model(env, ch, errors, label)
+    await Timer(1000, unit="ns")
+    errors += [f"{label}: {line} after the reset"
+               for line in bus_starts(env, ch, fall.cycle + RESET_SEEN_CYCLES, env.mem.cycle)]
+    return in_step
+
+
+CONTROL_REGS = ("RING_BASE_LO", "RING_BASE_HI", "RING_LOG2", "TAIL", "RUNT_MIN", "IDLE_GAP",
+                "MAX_BURST", "IRQ_COUNT", "IRQ_TIME")
+
+
+async def check_channel_reset_values(env, errors, label, names=CONTROL_REGS + ("CTRL",)):
+    """Control-domain channel registers against the model's reset values (CTRL.soft_reset
+    aside)."""
+    model = env.model
+    for ch in range(env.cfg.num_ch):
+        for name in names:
+            got = await env.ch_read(ch, name)
+            want = model.reg_read(ch, name)
+            if name == "CTRL":
+                got &= ~CTRL_SOFT_RESET
+            if got != want:
+                errors.append(f"{label}: ch{ch} {name} reads {got:#x}, reset value {want:#x}")
+
+
+async def check_global_reset_values(env, errors, label):
+    for name in ("IRQ_STATUS", "IRQ_ENABLE", "TIME_PRE"):
+        got, err = await env.reg_read(getattr(fdm_cfg, f"REG_{name}"))
+        if err or got != 0:
+            shown = f"{got:#x}" if got is not None else "X"
+            errors.append(f"{label}: {name} reads {shown} err={err}, reset value 0")
+
+
+def default_ctrl(stall=True):
+    return (CTRL_STALL if stall else 0) | fdm_cfg.DEF_WEIGHT << CTRL_WEIGHT_LSB | CTRL_ENABLE
+
+
+async def watch_irq(dut, rises):
+    while True:
+        await RisingEdge(dut.irq)
+        rises.append(get_sim_time("ns"))
+
+
+# --------------------------------------------------------------------------- a) review case
+
+@cocotb.test()
+async def stream_reset_at_head_20_tail_24(dut):
+    """16-entry ring at HEAD 20, TAIL 24 (four buffers posted, no data), IRQ_COUNT = 1:
+    s_rstn drains it to HEAD = TAIL = 0 with no completion interrupt for HEAD 20 -> 0 (R1,
+    R5). Re-armed with one buffer and TAIL = 1 it runs without RING_OVERRUN, and the
+    coalescer counts from 0 (IRQ_COUNT = 2: no interrupt at the first completion)."""
+    env = FdmEnv(dut, test_seed(9501), mem_args={"b_latency": (20, 80)})
+    await env.start()
+    ch = 0
+    cpl_bit, err_bit = 1 << ch, 1 << (ERR_LSB + ch)
+    await env.setup_channel(ch, ring_log2=4)
+    await env.ch_write(ch, "IRQ_COUNT", 1)
+    for count in (12, 8):
+        await send_and_settle(env, ch, count)
+    assert await env.ch_read(ch, "HEAD") == 20
+    assert not await env.reg_write(fdm_cfg.REG_IRQ_STATUS, 0xFFFF_FFFF)
+    env.model.irq.write_status(0xFFFF_FFFF)
+    assert not await env.reg_write(fdm_cfg.REG_IRQ_ENABLE, cpl_bit | err_bit)
+    env.model.irq.write_enable(cpl_bit | err_bit)
+    status, _ = await env.reg_read(fdm_cfg.REG_IRQ_STATUS)
+    assert status == 0 and dut.irq.value == 0, f"stimulus: IRQ_STATUS {status:#x} before the reset"
+    await env.post_buffers(ch, [256] * 4)
+    await Timer(2000, unit="ns")                       # the four descriptors are fetched
+    assert await env.ch_read(ch, "TAIL") == 24
+    rises = []
+    cocotb.start_soon(watch_irq(dut, rises))
+
+    errors = Findings()
+    label = "s_rstn at HEAD 20, TAIL 24"
+    fall = await pulse(env, "s", ch)
+    end = await await_drain(env, ch, fall, errors, label,
+                            first_probe=(("CTRL", default_ctrl()), ("TAIL", 0)))
+    assert end is not None, errors
+    if not await check_against_model(env, ch, errors, label):
+        report(errors)
+    await Timer(3000, unit="ns")
+    status, _ = await env.reg_read(fdm_cfg.REG_IRQ_STATUS)
+    if status or rises:
+        errors.append(f"{label}: IRQ_STATUS {status:#x}, irq rose at {rises} ns: HEAD 20 -> 0 "
+                      "counted as completions (R5)")
+    errors += [f"{label}: {line}" for line in
+               bus_starts(env, ch, fall.cycle + RESET_SEEN_CYCLES, env.mem.cycle)]
+
+    # Re-arm: one buffer, TAIL = 1, enable. IRQ_COUNT = 2 so that an interrupt at the
+    # first completion shows a coalescer that did not restart from 0.
+    await env.ch_write(ch, "IRQ_COUNT", 2)
+    env.post(ch, env.alloc(256), 256)
+    await env.write_tail(ch)
+    env.ctrl[ch] = default_ctrl()
+    await env.ch_write(ch, "CTRL", env.ctrl[ch], check=False)
+    await env.send(ch, env.rng.randbytes(200))
+    await env.wait_settled()
+    status = await env.ch_read(ch, "STATUS")
+    assert status == State.RUNNING, f"after re-arm with TAIL = 1: STATUS {status:#x}, expected " \
+        "RUNNING with no cause (RING_OVERRUN is 12 in [11:8])"
+    await Timer(1000, unit="ns")
+    irq_status, _ = await env.reg_read(fdm_cfg.REG_IRQ_STATUS)
+    assert not irq_status & cpl_bit, \
+        f"IRQ_STATUS {irq_status:#x} after one completion with IRQ_COUNT = 2 (R5: count from 0)"
+    await send_and_settle(env, ch, 1)
+    await Timer(1000, unit="ns")
+    irq_status, _ = await env.reg_read(fdm_cfg.REG_IRQ_STATUS)
+    assert irq_status == cpl_bit, f"IRQ_STATUS {irq_status:#x} after two completions, " \
+        f"expected {cpl_bit:#x}"
+    await send_and_settle(env, ch, 6)      # the slots of indices 4..7 get new records
+    await final_check(env, errors)
+
+
+# --------------------------------------------------------------------------- b) wb_rstn
+
+async def rearm_with_retries(env, responses, fall, steps, plans, errors, label,
+                             timeout_ns=100_000):
+    """Right after wb_rstn: each channel's steps in order, channels interleaved; a write is
+    retried on ERR, "post" puts the channel's plan into its ring (the model must have the
+    ring base by then). CTRL of the channel is read after each write: soft_reset 0 while
+    the channel still has writes open breaks R2. Returns {(ch, name): (value, ps, aclk
+    count)} of the ACKed writes."""
+    model = env.model
+    acked = {}
+    tries = {}
+    flagged = set()
+    start = get_sim_time("ns")
+    while any(steps.values()):
+        for ch, todo in steps.items():
+            if todo and todo[0][0] == "post":
+                for n in buffer_lengths(plans[ch]):
+                    env.post(ch, env.alloc(n, env.rng.choice(range(0, env.cfg.beat_bytes, 4))), n)
+                todo.pop(0)
+            if not todo:
+                continue
+            name, value = todo[0]
+            err, ps, cycle = await timed_write(env, responses, ch_reg(ch, name), value)
+            tries[(ch, name)] = tries.get((ch, name), 0) + 1
+            if not err:
+                model_err, _ = model.reg_write(ch, name, value)
+                assert not model_err, f"model refuses {name} after wb_rstn"
+                acked[(ch, name)] = (value, ps, cycle)
+                if name == "CTRL":
+                    env.ctrl[ch] = value
+                todo.pop(0)
+            since_ns = (now_ps() - fall.ps) / 1000
+            ctrl = await env.ch_read(ch, "CTRL")
+            if not ctrl & CTRL_SOFT_RESET and ch not in flagged and open_writes(env, ch):
+                flagged.add(ch)
+                errors.append(f"{label}: ch{ch} CTRL.soft_reset reads 0 {since_ns:.0f} ns after "
+                              f"the fall while {len(open_writes(env, ch))} of its writes have "
+                              "no B, so its drain cannot have ended (R2)")
+        assert get_sim_time("ns") - start < timeout_ns, f"{label}: writes still refused: {steps}"
+    for ch in steps:
+        cocotb.log.info("%s: ch%d writes (tries, ns from the fall to the ACK): %s", label, ch,
+                        ", ".join(f"{name} {tries[(c, name)]} "
+                                  f"{(acked[(c, name)][1] - fall.ps) // 1000}"
+                                  for c, name in acked if c == ch))
+    return acked
+
+
+@cocotb.test()
+async def writes_right_after_control_reset(dut):
+    """wb_rstn with writes in flight on several channels. Straight after the release
+    software writes every channel's TAIL, back to back, then its ring and CTRL.enable;
+    channel 0 keeps the reset ring (two entries at 0), so its TAIL and enable go first.
+    Each write is retried on ERR. Once every drain has ended, each ACKed write still reads
+    back (R1, R2), the registers not written are at their reset values, and every channel
+    runs from its TAIL."""
+    env = FdmEnv(dut, test_seed(9502), mem_args={"b_latency": (100, 200), "w_stall": 0.3})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    responses = WbResponses(env)
+    ring_log2 = 4
+    busy = list(range(min(4, cfg.num_ch)))
+    # Non-default values for wb_rstn to clear; eight packets per channel fill slots 0..7.
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=ring_log2, runt_min=4, max_burst=128)
+        await env.ch_write(ch, "IRQ_COUNT", 1000)
+        await env.ch_write(ch, "IRQ_TIME", 5)
+    plans = {ch: [rng.randint(16, 400) for _ in range(8)] for ch in range(cfg.num_ch)}
+    for ch, plan in plans.items():
+        await env.post_buffers(ch, buffer_lengths(plan), range(0, cfg.beat_bytes, 4))
+    await send_plans(env, plans)
+    for name, value in (("TIME_PRE", 9), ("IRQ_ENABLE", (1 << cfg.num_ch) - 1)):
+        assert not await env.reg_write(getattr(fdm_cfg, f"REG_{name}"), value)
+
+    # Long packets into slots 8..11 of the busy channels, reset with writes in flight.
+    senders = []
+    for ch in busy:
+        plan = [rng.randint(1500, 3000) for _ in range(4)]
+        await env.post_buffers(ch, buffer_lengths(plan), range(0, cfg.beat_bytes, 4))
+        senders.append(Sender(env, ch, plan))
+    want_busy = min(2, len(busy))
+    for _ in range(100_000):
+        await RisingEdge(dut.aclk)
+        if sum(1 for ch in busy if data_in_flight(env, ch)) >= want_busy:
+            break
+    else:
+        assert False, "stimulus: never had writes in flight on two channels"
+    await quiesce(env, senders)
+    label = "wb_rstn"
+    async with env.bus.lock:
+        fall = await pulse(env, "wb")
+    in_flight_at_fall = {ch: len(open_writes(env, ch)) for ch in busy}
+    cocotb.log.info("writes open at the wb_rstn fall: %s", in_flight_at_fall)
+    assert sum(in_flight_at_fall.values()), "stimulus: no writes in flight at the reset"
+
+    # Channel 0 on the reset ring: two entries at address 0. The others: slots 0..7 of
+    # their ring, idle at the reset.
+    errors = Findings()
+    env.ring_base[0], env.ring_log2[0] = 0, fdm_cfg.DEF_RING_LOG2
+    new_plans = {ch: [rng.randint(16, 900) for _ in range(8 if ch else 2)]
+                 for ch in range(cfg.num_ch)}
+    steps = {0: [("post", None), ("TAIL", 2), ("CTRL", default_ctrl())]}
+    for ch in range(1, cfg.num_ch):
+        base = env.ring_base[ch]
+        steps[ch] = [("TAIL", 8), ("RING_BASE_LO", base & 0xFFFF_FFFF),
+                     ("RING_BASE_HI", base >> 32), ("RING_LOG2", ring_log2), ("post", None),
+                     ("CTRL", default_ctrl())]
+    records_before = len(env.model.records(0))
+    acked = await rearm_with_retries(env, responses, fall, steps, new_plans, errors, label)
+    for sender in senders:
+        await sender.join()
+    for ch in range(cfg.num_ch):
+        if await await_drain(env, ch, fall, errors, label, probe=()) is None:
+            report(errors)
+    await Timer(2000, unit="ns")
+
+    # Every ACKed write holds; nothing came on the bus from a channel before its enable.
+    for (ch, name), (value, ps, cycle) in sorted(acked.items()):
+        got = await env.ch_read(ch, name)
+        want = env.model.reg_read(ch, name)
+        if got != want:
+            errors.append(f"{label}: ch{ch} {name} reads {got:#x} after the drains; the write "
+                          f"of {value:#x} was ACKed {(ps - fall.ps) / 1000:.0f} ns after the fall "
+                          f"(expected {want:#x})")
+        if name == "CTRL":
+            errors += [f"{label}: {line} before enable was written" for line in
+                       bus_starts(env, ch, fall.cycle + RESET_SEEN_CYCLES, cycle)]
+    await check_channel_reset_values(
+        env, errors, label, names=("RUNT_MIN", "IDLE_GAP", "MAX_BURST", "IRQ_COUNT", "IRQ_TIME"))
+    await check_global_reset_values(env, errors, label)
+    report(errors)
+
+    await send_plans(env, new_plans)
+    # The ring at 0 is below the span FdmEnv.check compares: its two records here.
+    for rec in env.model.records(0)[records_before:]:
+        addr = 16 * (rec["index"] % 2)
+        raw = env.mem.read(addr, 16)
+        want = env.model.record_bytes(rec["ts"], rec["bytes"], rec["flags"])
+        if raw != want:
+            errors.append(f"ch0 record {rec['index']} at {addr:#x}: {raw.hex()}, "
+                          f"model {want.hex()}")
+    check_all_writes_done(env, errors)
+    errors += env.mem.violations
+    await final_check(env, errors)
+
+
+# --------------------------------------------------------------------------- c) TAIL loop
+
+class TailLoop:
+    """Writes TAIL of ch, reads CTRL, reads TAIL, over and over: value `before` until the
+    test sets after_fall, then values cycling above it. Every step is logged with times."""
+
+    def __init__(self, env, responses, ch, before, spread):
+        self.env = env
+        self.responses = responses
+        self.ch = ch
+        self.before = before
+        self.spread = spread
+        self.after_fall = False
+        self.stopped = False
+        self.log = []       # {value, err, ack_ps, pending, ctrl_ps, tail}
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        env, ch = self.env, self.ch
+        k = 0
+        while not self.stopped:
+            value = self.before + 1 + k % self.spread if self.after_fall else self.before
+            err, ack_ps, _ = await timed_write(env, self.responses, ch_reg(ch, "TAIL"), value)
+            ctrl = await env.ch_read(ch, "CTRL")
+            ctrl_ps = self.responses.last[0]
+            tail = await env.ch_read(ch, "TAIL")
+            self.log.append({"value": value, "err": err, "ack_ps": ack_ps,
+                             "pending": bool(ctrl & CTRL_SOFT_RESET), "ctrl_ps": ctrl_ps,
+                             "tail": tail})
+            k += 1
+
+    def period_ps(self):
+        times = [step["ack_ps"] for step in self.log[-4:]]
+        return (times[-1] - times[0]) // (len(times) - 1)
+
+
+def judge_tail_loop(log, fall_ps, errors, label):
+    """R1 on the loop's log: a TAIL write ACKed more than three wb_clk cycles after the fall
+    is never undone; writes ACKed earlier may be undone, those before the fall must be;
+    writes get ERR only while CTRL.soft_reset shows the reset pending, and are ACKed once
+    it read 0 again. Returns whether CTRL.soft_reset read 1 after the fall."""
+    expect, expect_when = None, None     # last ACKed value, "before", "window" or "after"
+    expect_at = 0                        # its ACK, ns from the fall
+    prev_pending = False
+    pending_seen = pending_over = False
+    for n, step in enumerate(log):
+        since = step["ack_ps"] - fall_ps
+        when = "before" if since < 0 else "window" if since <= ORDERED_BEFORE_PS else "after"
+        at = f"step {n}, write of {step['value']} {since / 1000:+.0f} ns from the fall"
+        pending = step["pending"]
+        if step["err"]:
+            if when == "before":
+                errors.append(f"{label}: {at}: ERR before the reset")
+            elif pending_over:
+                errors.append(f"{label}: {at}: ERR after CTRL.soft_reset read 0 again (R1)")
+            elif not prev_pending and not pending:
+                errors.append(f"{label}: {at}: ERR while CTRL.soft_reset reads 0 before and "
+                              "after (R1: it reads 1 while the reset is pending)")
+        else:
+            if when == "after" and prev_pending and pending:
+                errors.append(f"{label}: {at}: ACKed while CTRL.soft_reset reads 1 before and "
+                              "after (R1: ERR while pending)")
+            expect, expect_when, expect_at = step["value"], when, since / 1000
+        if step["ctrl_ps"] > fall_ps and pending:
+            pending_seen = True
+        if pending_seen and not pending:
+            pending_over = True
+        tail = step["tail"]
+        if tail != expect:
+            if tail == 0 and expect_when in ("before", "window"):
+                expect, expect_when = 0, "cleared"      # the reset's end cleared it
+            else:
+                errors.append(f"{label}: {at}: TAIL reads {tail}; the write of {expect} ACKed "
+                              f"{expect_at:+.0f} ns from the fall was undone or changed (R1)")
+                expect, expect_when = tail, "seen"
+        elif pending_over and expect_when == "before":
+            errors.append(f"{label}: {at}: TAIL still {tail} after the drain (R1: TAIL = 0)")
+            expect_when = "seen"
+        prev_pending = pending
+    return pending_seen
+
+
+@cocotb.test()
+async def tail_writes_across_stream_reset(dut):
+    """TAIL written, CTRL and TAIL read back in a loop on channel 0 from before an s_rstn
+    fall, with writes in flight, to well after the drain; the fall moves one wb_clk cycle
+    further into the loop's period each round. Every write ACKed more than three wb_clk
+    cycles after the fall gets ERR or sticks (R1)."""
+    env = FdmEnv(dut, test_seed(9503), mem_args={"b_latency": (100, 200), "w_stall": 0.2})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    responses = WbResponses(env)
+    ch = 0
+    spread = 6      # values above TAIL whose descriptors are in memory but not posted
+    errors = Findings()
+    rounds = None
+    offset = 0
+    while rounds is None or offset < rounds:
+        label = f"round {offset}"
+        await env.setup_channel(ch, ring_log2=4)
+        plan = [rng.randint(1500, 3000) for _ in range(6)]
+        await env.post_buffers(ch, buffer_lengths(plan), range(0, cfg.beat_bytes, 4))
+        before = env.tail[ch]
+        for _ in range(spread):
+            env.post(ch, env.alloc(256), 256)
+        loop = TailLoop(env, responses, ch, before, spread)
+        sender = Sender(env, ch, plan)
+        while not (sender.sent >= 1 and data_in_flight(env, ch) and len(loop.log) >= 4):
+            await RisingEdge(dut.aclk)
+            assert not sender.task.done(), f"{label}: stimulus: no data writes in flight"
+        await quiesce(env, [sender])
+        period = loop.period_ps()
+        if rounds is None:
+            rounds = min(12, max(1, period // WB_PS))
+            cocotb.log.info("TAIL loop period %d ns: %d rounds", period // 1000, rounds)
+        # offset wb_clk cycles (and 2.5 ns, off the edges) past a write's ACK
+        target = loop.log[-1]["ack_ps"] + 2_500 + WB_PS * offset
+        while target < now_ps() + 1_000:
+            target += period
+        await Timer(target - now_ps(), unit="ps")
+        loop.after_fall = True
+        fall = await pulse(env, "s", ch)
+        assert open_writes(env, ch), f"{label}: stimulus: no write open at the fall"
+        await sender.join()
+        # until CTRL.soft_reset has read 1 and then 0 again, then 1 us more
+        start = get_sim_time("ns")
+        while True:
+            await RisingEdge(dut.wb_clk)
+            after = [s for s in loop.log if s["ctrl_ps"] > fall.ps]
+            over = any(s["pending"] for s in after) and not after[-1]["pending"]
+            if over or get_sim_time("ns") - start > 30_000:
+                break
+        await Timer(1000, unit="ns")
+        loop.stopped = True
+        await loop.task
+        if not judge_tail_loop(loop.log, fall.ps, errors, label):
+            errors.append(f"{label}: CTRL.soft_reset never read 1 after the fall, with writes "
+                          "in flight (R1)")
+        acks = [s for s in loop.log if s["ack_ps"] > fall.ps]
+        cocotb.log.info("%s: writes after the fall (ns from the fall, A/E, p = soft_reset "
+                        "read 1, TAIL read): %s", label,
+                        " ".join(f"{(s['ack_ps'] - fall.ps) // 1000}{'E' if s['err'] else 'A'}"
+                                 f"{'p' if s['pending'] else ''}={s['tail']}" for s in acks[:12]))
+        # The drain's outcome, TAIL aside (the loop owns it); then TAIL to 0 for the model.
+        if await await_drain(env, ch, fall, errors, label, probe=()) is None:
+            report(errors)
+        env.model.reg_write(ch, "TAIL", await env.ch_read(ch, "TAIL"))
+        if not await check_against_model(env, ch, errors, label):
+            report(errors)
+        errors += [f"{label}: {line}" for line in
+                   bus_starts(env, ch, fall.cycle + RESET_SEEN_CYCLES, env.mem.cycle)]
+        await env.ch_write(ch, "TAIL", 0)
+        env.tail[ch] = 0
+        offset += 1
+    await env.setup_channel(ch, ring_log2=4)
+    await send_and_settle(env, ch, 6)
+    await final_check(env, errors)
+
+
+# --------------------------------------------------------------------------- d) short pulses
+
+@cocotb.test()
+@cocotb.parametrize(phase_ps=[-250, 750, 1750, 4750])
+async def short_stream_reset_pulse(dut, phase_ps):
+    """A 0.5 ns s_rstn pulse with writes in flight, placed around a common aclk/s_clk edge
+    (-250), between edges (750), across an aclk edge only (1750) and across an s_clk edge
+    only (4750): the full R1 drain (R4), then the channel works after re-arming."""
+    env = FdmEnv(dut, test_seed(9601), mem_args={"b_latency": (60, 140), "w_stall": 0.2})
+    await env.start()
+    await check_clock_grid(dut)
+    ch = 0
+    errors = Findings()
+    await env.setup_channel(ch, ring_log2=4)
+    label = f"0.5 ns s_rstn at {phase_ps:+d} ps"
+    if not await stream_reset_round(env, ch, phase_ps, SHORT_PS, errors, label):
+        report(errors)
+    await env.setup_channel(ch, ring_log2=4)
+    await send_and_settle(env, ch, 8, (16, 1500))
+    await final_check(env, errors)
+
+
+@cocotb.test()
+@cocotb.parametrize(phase_ps=[-250, 750])
+async def short_control_reset_pulse(dut, phase_ps):
+    """A 0.5 ns wb_rstn pulse across a common clock edge (-250) or between edges (750),
+    channel 0 with writes in flight: registers at reset values, soft_reset 1 while the core
+    drains, every channel DISABLED with HEAD = TAIL = 0 (R2, R4); all work after re-arming."""
+    env = FdmEnv(dut, test_seed(9602), mem_args={"b_latency": (60, 140), "w_stall": 0.2})
+    await env.start()
+    await check_clock_grid(dut)
+    cfg = env.cfg
+    # Non-default values for wb_rstn to clear, completion bits set in IRQ_STATUS.
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=4, weight=3, runt_min=4, idle_gap=1000,
+                                max_burst=128)
+        await env.ch_write(ch, "IRQ_COUNT", 1)
+        await env.ch_write(ch, "IRQ_TIME", 5)
+    for name, value in (("TIME_PRE", 9), ("IRQ_ENABLE", (1 << cfg.num_ch) - 1)):
+        assert not await env.reg_write(getattr(fdm_cfg, f"REG_{name}"), value)
+    for ch in range(cfg.num_ch):
+        await send_and_settle(env, ch, 3)
+    sender = await traffic_until_writes_in_flight(env, 0, 6, (400, 2500))
+    label = f"0.5 ns wb_rstn at {phase_ps:+d} ps"
+    async with env.bus.lock:
+        fall = await pulse(env, "wb", width_ps=SHORT_PS, phase_ps=phase_ps)
+    assert open_writes(env, 0), "stimulus: no write of ch0 open at the fall"
+    errors = Findings()
+    await check_global_reset_values(env, errors, label)
+    await sender.join()
+    in_step = True
+    for ch in range(cfg.num_ch):
+        if await await_drain(env, ch, fall, errors, label) is None:
+            report(errors)
+        in_step &= await check_against_model(env, ch, errors, label)
+        errors += [f"{label}: {line} after the reset" for line in
+                   bus_starts(env, ch, fall.cycle + RESET_SEEN_CYCLES, env.mem.cycle)]
+    if not in_step:
+        report(errors)
+    await check_channel_reset_values(env, errors, label)
+    plans = {}
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=4)
+        plans[ch] = [env.rng.randint(16, 1200) for _ in range(8)]
+        await env.post_buffers(ch, buffer_lengths(plans[ch]), range(0, cfg.beat_bytes, 4))
+    await send_plans(env, plans)
+    await final_check(env, errors)
+
+
+@cocotb.test()
+@cocotb.parametrize(phase_ps=[-250, 750])
+async def short_block_reset_pulse(dut, phase_ps):
+    """A 0.5 ns aresetn pulse across a common clock edge (-250) or between edges (750) while
+    every channel is enabled with descriptors posted ahead of HEAD: enable and TAIL read 0,
+    DISABLED, and no AR or AW until software enables again (R3, R4); all work after
+    re-arming."""
+    env = FdmEnv(dut, test_seed(9603))
+    await env.start()
+    await check_clock_grid(dut)
+    cfg = env.cfg
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=3)
+        plan = [env.rng.randint(16, 600) for _ in range(3)]
+        await env.post_buffers(ch, buffer_lengths(plan + [256, 256]))
+        for length in plan:
+            await env.send(ch, env.rng.randbytes(length))
+    await env.wait_settled()
+    await Timer(1000, unit="ns")                       # the two spare descriptors are fetched
+    assert env.mem.in_flight == 0
+    label = f"0.5 ns aresetn at {phase_ps:+d} ps"
+    async with env.bus.lock:
+        fall = await pulse(env, "a", width_ps=SHORT_PS, phase_ps=phase_ps)
+    await Timer(200, unit="ns")
+    errors = Findings()
+    for ch in range(cfg.num_ch):
+        ctrl = await env.ch_read(ch, "CTRL")
+        tail = await env.ch_read(ch, "TAIL")
+        status = await env.ch_read(ch, "STATUS")
+        head = await env.ch_read(ch, "HEAD")
+        if ctrl & CTRL_ENABLE or tail or status & STATE_MASK != State.DISABLED or head:
+            errors.append(f"{label}: ch{ch} CTRL {ctrl:#x} TAIL {tail} STATUS {status:#x} "
+                          f"HEAD {head}: expected enable 0, TAIL 0, DISABLED, HEAD 0 (R3)")
+    await Timer(3000, unit="ns")
+    for ch in range(cfg.num_ch):
+        errors += [f"{label}: {line} before enable was written (R3)"
+                   for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
+    report(errors)
+    plans = {}
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=3)
+        plans[ch] = [env.rng.randint(16, 1200) for _ in range(8)]
+        await env.post_buffers(ch, buffer_lengths(plans[ch]), range(0, cfg.beat_bytes, 4))
+    await send_plans(env, plans)
+    await env.check()
+
+
+# --------------------------------------------------------------------------- e) 16 phases
+
+@cocotb.test()
+async def stream_reset_fall_at_16_phases(dut):
+    """s_rstn of channel 0 falls at 16 phases over one aclk period, each time with writes in
+    flight: the master keeps the AXI rules (memory wrapper checks, every AW gets its W and
+    B, no W without AW), channel 0 drains (R1) and restarts each time, and the other
+    channels stream on and lose nothing."""
+    env = FdmEnv(dut, test_seed(9701), mem_args={"b_latency": (80, 160), "w_stall": 0.2})
+    await env.start()
+    await check_clock_grid(dut)
+    cfg, rng = env.cfg, env.rng
+    ch = 0
+    others = []
+    for other in range(1, cfg.num_ch):
+        await env.setup_channel(other, ring_log2=6)
+        plan = [rng.randint(64, 700) for _ in range(60)]
+        await env.post_buffers(other, buffer_lengths(plan), range(0, cfg.beat_bytes, 4))
+        others.append(Sender(env, other, plan, gap_ns=1200))
+    errors = Findings()
+    phases = [k * int(ACLK_NS * 1000) // 16 for k in range(16)]
+    for phase_ps in phases:
+        await env.setup_channel(ch, ring_log2=4)
+        label = f"s_rstn at aclk edge + {phase_ps} ps"
+        if not await stream_reset_round(env, ch, phase_ps, LONG_PS, errors, label):
+            report(errors)
+    await env.setup_channel(ch, ring_log2=4)
+    await send_and_settle(env, ch, 6, (16, 1500))
+    for sender in others:
+        await sender.join()
+    await env.wait_settled()
+    check_all_writes_done(env, errors)
+    errors += env.mem.violations
+    beats_owed = sum(aw["len"] + 1 for aw in env.mem.aw_log)
+    if env.mem.w_beats != beats_owed:
+        errors.append(f"{env.mem.w_beats} W beats for AWs of {beats_owed} beats: W without AW")
+    await final_check(env, errors)
