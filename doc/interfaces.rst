@@ -127,8 +127,9 @@ Burst engine to completion (aclk)
 Record request, fdm_cpl -> fdm_burst: ``rec_valid/rec_ready`` with
 ``rec_ch``, ``rec_addr`` (16-byte aligned) and ``rec_data`` (128 bits:
 [63:0] time stamp, [95:64] bytes, [127:96] status word). The handshake is the
-grant: the record takes a write slot (any free slot) and enters the W order
-queue; on 64-bit data it is a two-beat burst, low half first.
+grant: the record takes the slot its packet's last data B handed it, no new one,
+so ``rec_ready`` is tied high; it enters the W order queue and on 64-bit data is
+a two-beat burst, low half first.
 
 Tags, fdm_burst -> fdm_cpl: one ``tag_valid`` pulse per grant, data or record,
 in grant order (= AW order), within a cycle of the grant. ``tag_rec`` marks a
@@ -136,9 +137,19 @@ record; ``tag_last`` marks the last data burst of a packet and then
 ``tag_rec_addr``, ``tag_bytes``, ``tag_flags``, ``tag_ts`` describe
 the packet for its completion record.
 
-``slot_free``: pulse from fdm_cpl for every B that retires a write; fdm_burst
-owns the slot counter (taken at grant, freed here). A B with no tag outstanding
-on its ID frees nothing and sets ``unexp_b``.
+Write slots, fdm_cpl -> fdm_burst, all registered. fdm_burst owns the count:
++1 per data grant, minus ``slot_free`` and ``slot_release``.
+
+================ ============================================================
+slot_free        pulse per B that retires a write and frees its slot
+slot_hand        pulse per last data B that makes a record due (all OKAY,
+                 RUNNING or PAUSED): the slot passes to the record and is freed
+                 by the record's B; fdm_burst uses it in checks only
+slot_release     count (0..WrSlots) of handed slots freed without a record: the
+                 channel started DRAINING while the record was due, read or queued
+================ ============================================================
+
+A B with no tag outstanding on its ID frees nothing and sets ``unexp_b``.
 
 Channel state (fdm_cpl, aclk)
 -----------------------------

@@ -10,7 +10,8 @@ module fdm_burst
     localparam int unsigned ChBits = (Cfg.NumCh > 1) ? $clog2(Cfg.NumCh) : 1,
     localparam int unsigned DataBits = Cfg.DataBits,
     localparam int unsigned AddrBits = Cfg.AddrBits,
-    localparam int unsigned RowBits = $clog2(Cfg.FifoBytes / (Cfg.DataBits / 8))
+    localparam int unsigned RowBits = $clog2(Cfg.FifoBytes / (Cfg.DataBits / 8)),
+    localparam int unsigned SlotBits = $clog2(Cfg.WrSlots + 1)
 ) (
     input  logic                                      aclk_i,
     /* verilator lint_off SYNCASYNCNET */  // also sampled by the assertions' disable iff
@@ -62,7 +63,10 @@ module fdm_burst
     output logic       [ LenBits-1:0]                 tag_bytes_o,
     output fdm_flags_t                                tag_flags_o,
     output logic       [  TsBits-1:0]                 tag_ts_o,
-    input  logic                                      slot_free_i
+    // Write slots from fdm_cpl: freed by a B, handed to a record, released
+    input  logic                                      slot_free_i,
+    input  logic                                      slot_hand_i,     // for the slot checks
+    input  logic       [SlotBits-1:0]                 slot_release_i
 );
 
   localparam int unsigned BeatBytes = DataBits / 8;
@@ -70,7 +74,6 @@ module fdm_burst
   localparam int unsigned BeatAddrBits = AddrBits - OffBits;
   localparam int unsigned IdBits = Cfg.IdBits;
   localparam int unsigned AxiLenBits = 8;
-  localparam int unsigned SlotBits = $clog2(Cfg.WrSlots + 1);
   localparam int unsigned RecBeats = RecBits / DataBits;  // record beats: 1 or 2
   localparam int unsigned PageBeats = 4096 / BeatBytes;
 
@@ -119,12 +122,14 @@ module fdm_burst
   end
 
   // ---------------------------------------------------------------------------
-  // Write slots: taken at the grant, freed at B (R2)
+  // Write slots (R2): a data grant takes one, a B frees it. A packet's last data B hands
+  // its slot to the packet's record instead, so records never wait for a slot and the
+  // record grant takes none; fdm_cpl releases a handed slot whose record it drops. The
+  // release is a registered count, so no wide sum sits on the grant path.
   // ---------------------------------------------------------------------------
-  logic [SlotBits-1:0] used_q;
+  logic [SlotBits-1:0] used_q;  // data bursts, records and handed slots
   logic [SlotBits-1:0] used_d;
   logic                data_ok_q;  // more than the completion reserve is free
-  logic                rec_ok_q;  // any slot is free
   logic                slot_dec;
   logic                rec_full;
   logic                rec_grant;
@@ -132,21 +137,21 @@ module fdm_burst
   logic                any_grant;
   logic [  ChBits-1:0] gnt_ch;
 
-  assign rec_ready_o = rec_ok_q;  // the record data queue has a slot's worth of entries
+  // Every queued record holds a slot, so the AW, W order and record data queues, all as
+  // deep as the slots, always have its entry.
+  assign rec_ready_o = 1'b1;
   assign rec_grant = rec_valid_i && rec_ready_o;
   assign any_grant = rec_grant || data_grant;
   assign slot_dec = slot_free_i && (used_q != '0);
-  assign used_d = used_q + SlotBits'(any_grant) - SlotBits'(slot_dec);
+  assign used_d = used_q + SlotBits'(data_grant) - SlotBits'(slot_dec) - slot_release_i;
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
       used_q    <= '0;
       data_ok_q <= (Cfg.WrSlots > Cfg.CplReserve);
-      rec_ok_q  <= 1'b1;
     end else begin
       used_q    <= used_d;
       data_ok_q <= used_d < SlotBits'(Cfg.WrSlots - Cfg.CplReserve);
-      rec_ok_q  <= used_d < SlotBits'(Cfg.WrSlots);
     end
   end
 
@@ -355,9 +360,9 @@ module fdm_burst
     data_grant |-> int'(used_q) < Cfg.WrSlots - Cfg.CplReserve);
   a_aw_no_overflow :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) any_grant |-> !awq_full);
-  // Records queued for W are writes in flight, so a free slot means a free record entry.
+  // Records queued for W hold slots, so a record grant always finds a record entry.
   a_rec_room :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) rec_ok_q |-> !rec_full);
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) rec_grant |-> !rec_full);
   a_one_grant :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(rec_grant && data_grant));
   a_rec_aligned :
@@ -375,6 +380,27 @@ module fdm_burst
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     int'(awq_count) + int'(aw_valid_q) <= int'(used_q));
 
+  // Handed slots: +B of a packet's last burst, -record grant, -release.
+  logic [SlotBits-1:0] handed_q;
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) handed_q <= '0;
+    else handed_q <= handed_q + SlotBits'(slot_hand_i) - SlotBits'(rec_grant) - slot_release_i;
+  end
+
+  a_rec_has_slot :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) rec_grant |-> handed_q != '0);
+  a_release_le_handed :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    int'(slot_release_i) + int'(rec_grant) <= int'(handed_q));
+  a_handed_le_used :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) handed_q <= used_q);
+  a_free_no_underflow :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    int'(slot_free_i) + int'(slot_release_i) <= int'(used_q));
+
+  c_hand_data_waits :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) slot_hand_i && (req != '0) && !data_ok_q);
   c_reserve_holds_data :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) (req != '0) && !data_ok_q && rec_grant);
   c_slots_all_used :

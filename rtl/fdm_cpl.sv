@@ -5,7 +5,8 @@ module fdm_cpl
 #(
     parameter fdm_cfg_t Cfg = CfgMain,
     parameter type b_chan_t = main_b_chan_t,
-    localparam int unsigned ChBits = (Cfg.NumCh > 1) ? $clog2(Cfg.NumCh) : 1
+    localparam int unsigned ChBits = (Cfg.NumCh > 1) ? $clog2(Cfg.NumCh) : 1,
+    localparam int unsigned SlotBits = $clog2(Cfg.WrSlots + 1)
 ) (
     input  logic                                         aclk_i,
     /* verilator lint_off SYNCASYNCNET */  // also sampled by the assertions' disable iff
@@ -26,7 +27,11 @@ module fdm_cpl
     input  logic         [     LenBits-1:0]              tag_bytes_i,
     input  fdm_flags_t                                   tag_flags_i,
     input  logic         [      TsBits-1:0]              tag_ts_i,
+    // Write slots: freed by a B, handed to a record by a packet's last B, or released
+    // when a handed slot's record is dropped
     output logic                                         slot_free_o,
+    output logic                                         slot_hand_o,
+    output logic         [    SlotBits-1:0]              slot_release_o,
     // Completion record requests to fdm_burst; the handshake is the grant
     output logic                                         rec_valid_o,
     input  logic                                         rec_ready_i,
@@ -63,9 +68,9 @@ module fdm_cpl
   localparam int unsigned AddrBits = Cfg.AddrBits;
   localparam int unsigned IdBits = Cfg.IdBits;
   localparam int unsigned TagDepth = Cfg.WrSlots;  // one tag per write in flight
-  // Packets waiting for their last B or for their record to be read. A freed slot can
-  // start a new packet before the record of the last one is granted, so the bound is
-  // above the slot count; twice it, asserted.
+  // Packets waiting for their last B or for their record to be read. While the channel
+  // runs each holds a write slot (its last burst's, then the one handed to its record);
+  // after a halt unread packets hold none. Twice the slots, asserted.
   localparam int unsigned PktDepth = 1 << $clog2(2 * Cfg.WrSlots);
   localparam int unsigned PktPtrBits = $clog2(PktDepth);
   localparam int unsigned RecAlign = 4;  // records are 16 bytes, 16-byte aligned
@@ -218,6 +223,7 @@ module fdm_cpl
   logic [      NumCh-1:0][PktPtrBits:0] pkt_rd_q;
   logic [      NumCh-1:0][PktPtrBits:0] done_q;  // packets complete and OKAY, record not read
   logic [      NumCh-1:0]               pkt_push;
+  logic [      NumCh-1:0]               draining;
   logic [      NumCh-1:0]               rd_issue_ch;
 
   logic                                 ram_we;
@@ -231,6 +237,7 @@ module fdm_cpl
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_pkt_push
     assign pkt_push[i] = tag_push[i] && tag_q.last && !flush[i];
+    assign draining[i] = (ch_state_o[i] == StDraining);
   end
 
   assign ram_we    = |pkt_push;
@@ -261,10 +268,15 @@ module fdm_cpl
         if (flush[i]) begin
           pkt_wr_q[i] <= '0;
           pkt_rd_q[i] <= '0;
-          done_q[i]   <= '0;
         end else begin
           if (pkt_push[i]) pkt_wr_q[i] <= pkt_wr_q[i] + 1'b1;
           if (rd_issue_ch[i]) pkt_rd_q[i] <= pkt_rd_q[i] + 1'b1;
+        end
+        // A draining channel's due records are dropped in its first DRAINING cycle, their
+        // slots released; nothing is added while it drains (pkt_ok needs RUNNING or PAUSED).
+        if (draining[i]) begin
+          done_q[i] <= '0;
+        end else begin
           done_q[i] <= done_q[i] + (PktPtrBits + 1)'(pkt_ok[i]) - (PktPtrBits + 1)'(rd_issue_ch[i]);
         end
       end
@@ -299,7 +311,7 @@ module fdm_cpl
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_rec_due
     // Registered state only: a read issued as the channel starts draining is dropped.
-    assign rec_due[i] = (done_q[i] != '0) && (ch_state_o[i] != StDraining) && !flush[i];
+    assign rec_due[i] = (done_q[i] != '0) && !draining[i] && !flush[i];
     assign rd_issue_ch[i] = rd_issue && (pick_ch == ChBits'(i));
     assign rec_busy[i]    = (rd_valid_q && (rd_ch_q == ChBits'(i))) ||
                             (recq_valid_q[0] && (recq_q[0].ch == ChBits'(i))) ||
@@ -389,24 +401,53 @@ module fdm_cpl
   assign rec_data_o  = recq_q[0].data;
 
   // ---------------------------------------------------------------------------
-  // Slot return and global status
+  // Slot return and global status. A packet's last data B that makes its record due
+  // hands its slot to the record instead of freeing it, so a record never waits for a
+  // slot whatever the data bursts took meanwhile; the record's own B frees it. A handed
+  // slot whose record is dropped (its channel starts draining while the record is due,
+  // read or queued) is released. Several go at once when several channels start
+  // draining (wb_rstn), so the release is a count, summed here and registered.
   // ---------------------------------------------------------------------------
-  logic         slot_free_q;
-  fdm_glb_sts_t glb_q;
+  logic                        drop0;  // queue entry 0 of a draining channel, not granted
+  logic                        drop1;  // queue entry 1 of a draining channel
+  logic                        drop_land;  // read of a draining channel landing
+  logic         [SlotBits-1:0] release_d;
+  logic         [SlotBits-1:0] release_q;
+  logic                        slot_free_q;
+  logic                        slot_hand_q;
+  fdm_glb_sts_t                glb_q;
+
+  assign drop0     = recq_valid_q[0] && !rec_ready_i && rec_drop[recq_q[0].ch];
+  assign drop1     = recq_valid_q[1] && rec_drop[recq_q[1].ch];
+  assign drop_land = rd_valid_q && rec_drop[rd_ch_q];
+
+  // done_q of a draining channel is non-zero only in its first DRAINING cycle.
+  always_comb begin
+    release_d = SlotBits'(drop0) + SlotBits'(drop1) + SlotBits'(drop_land);
+    for (int i = 0; i < NumCh; i++) begin
+      if (draining[i]) release_d = release_d + SlotBits'(done_q[i]);
+    end
+  end
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
+      release_q   <= '0;
       slot_free_q <= 1'b0;
+      slot_hand_q <= 1'b0;
       glb_q       <= '0;
     end else begin
-      slot_free_q <= |b_pop;
+      release_q   <= release_d;
+      slot_free_q <= |(b_pop & ~pkt_ok);
+      slot_hand_q <= |pkt_ok;
       if (b_unexp) glb_q.unexp_b <= 1'b1;
       if (unexp_r_i) glb_q.unexp_r <= 1'b1;
     end
   end
 
-  assign slot_free_o = slot_free_q;
-  assign glb_o       = glb_q;
+  assign slot_free_o    = slot_free_q;
+  assign slot_hand_o    = slot_hand_q;
+  assign slot_release_o = release_q;
+  assign glb_o          = glb_q;
 
 `ifndef SYNTHESIS
   logic [NumCh-1:0][PktPtrBits:0] pkt_count;
@@ -420,6 +461,39 @@ module fdm_cpl
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) (tag_push & tag_full & ~flush) == '0);
   a_slot_free_on_pop :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) slot_free_q |-> $past(|b_pop));
+  a_slot_hand_or_free :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(slot_free_q && slot_hand_q));
+
+  // Handed slots pending here: records due, read in flight and queued. Each holds a slot
+  // that fdm_burst counts as used; hand_mirror_q follows fdm_burst's view of them (+hand,
+  // -record grant, -release), so the two must agree with the pulses in flight.
+  int unsigned hand_pend;
+  int unsigned done_sum;
+  int unsigned hand_mirror_q;
+
+  always_comb begin
+    done_sum = 0;
+    for (int i = 0; i < NumCh; i++) done_sum += int'(done_q[i]);
+    hand_pend = done_sum + int'(rd_valid_q) + int'(recq_valid_q[0]) + int'(recq_valid_q[1]);
+  end
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) hand_mirror_q <= 0;
+    else
+      hand_mirror_q <= hand_mirror_q + int'(slot_hand_q) - int'(recq_valid_q[0] && rec_ready_i)
+          - int'(release_q);
+  end
+
+  a_hand_count :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    hand_mirror_q + int'(slot_hand_q) == hand_pend + int'(release_q));
+  a_hand_le_slots :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) hand_pend <= Cfg.WrSlots);
+  // A release never exceeds the handed slots it returns.
+  a_release_le_pend :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(release_q) <= hand_mirror_q);
+  a_release_sum :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(release_d) <= hand_pend);
   a_one_pop :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) $onehot0(b_pop));
   a_rec_stable :
@@ -456,6 +530,10 @@ module fdm_cpl
     a_flush_quiet :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       flush[i] |-> !tag_push[i] && !rd_issue_ch[i]);
+    // done_q is cleared while draining: nothing may add to it or read from it then.
+    a_drain_done_quiet :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      draining[i] |-> !pkt_ok[i] && !rd_issue_ch[i]);
   end
 
   // A queued, in-flight or landing record request of a draining channel.
@@ -467,6 +545,8 @@ module fdm_cpl
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) &rec_due);
   c_unexp_b :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) b_unexp);
+  c_release_many :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) release_q > SlotBits'(1));
 `endif
 
 endmodule

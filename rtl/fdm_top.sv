@@ -48,6 +48,7 @@ module fdm_top
   localparam int unsigned OffBits = $clog2(Cfg.DataBits / 8);
   localparam int unsigned RowBits = $clog2(Cfg.FifoBytes / (Cfg.DataBits / 8));
   localparam int unsigned ChBits = (Cfg.NumCh > 1) ? $clog2(Cfg.NumCh) : 1;
+  localparam int unsigned SlotBits = $clog2(Cfg.WrSlots + 1);
 
   // ---------------------------------------------------------------------------
   // Resets: each domain resets only itself; other domains see it as a level.
@@ -186,6 +187,8 @@ module fdm_top
   fdm_flags_t                                  tag_flags;
   logic         [  TsBits-1:0]                 tag_ts;
   logic                                        slot_free;
+  logic                                        slot_hand;
+  logic         [SlotBits-1:0]                 slot_release;
 
   // AXI channels
   aw_chan_t                                    axi_aw;
@@ -418,7 +421,9 @@ module fdm_top
       .tag_bytes_o   (tag_bytes),
       .tag_flags_o   (tag_flags),
       .tag_ts_o      (tag_ts),
-      .slot_free_i   (slot_free)
+      .slot_free_i   (slot_free),
+      .slot_hand_i   (slot_hand),
+      .slot_release_i(slot_release)
   );
 
   fdm_cpl #(
@@ -439,6 +444,8 @@ module fdm_top
       .tag_flags_i   (tag_flags),
       .tag_ts_i      (tag_ts),
       .slot_free_o   (slot_free),
+      .slot_hand_o   (slot_hand),
+      .slot_release_o(slot_release),
       .rec_valid_o   (rec_valid),
       .rec_ready_i   (rec_ready),
       .rec_ch_o      (rec_ch),
