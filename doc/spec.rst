@@ -182,8 +182,12 @@ another published row). The grant takes a write slot and advances the cursor.
 The second stage also registers the cursor, buffer rows and rows granted after the
 burst, so the grant only selects them; a claimed buffer's rows are rounded up a
 cycle after the claim, so no wide add follows the slot or grant mux.
-Data bursts take a slot only while more than the reserved count are free; records
-may take any free slot and are granted ahead of data. WSTRB is the first-beat mask
+Data bursts take a slot only while more than the reserved count are free. A
+packet's last data B that makes its record due does not free its slot: the slot
+passes to the record (``slot_hand``), whose grant takes none, so a record never
+waits for a slot, whatever data took meanwhile; the record's B frees it. A record
+dropped because its channel starts DRAINING frees its slot (``slot_release``, a
+registered count). Records are granted ahead of data. WSTRB is the first-beat mask
 AND the last-beat mask, the last also clamped to the buffer end.
 
 *Completion.* All writes of a channel share its AWID, so its Bs pop its tag FIFO in
@@ -633,6 +637,8 @@ cover point                         unit               event                    
 ``c_halt_discard``                  fdm_burst_size     row freed or status popped while HALTED     exists
 ``c_reserve_holds_data``            fdm_burst          data request refused, record granted        exists
 ``c_slots_all_used``                fdm_burst          ``used = WrSlots``                          exists
+``c_hand_data_waits``               fdm_burst          B hands its slot while data waits for one   exists
+``c_release_many``                  fdm_cpl            several handed slots released in one cycle  exists
 ``c_fill_grant``                    fdm_burst_arb      grant outside the turn while owner refills  exists
 ``c_poison_enter``                  fdm_desc           reject or R error enters a slot             exists
 ``c_behind_poison``                 fdm_desc           valid read entering after a poison          exists
@@ -672,9 +678,11 @@ Departures from the architecture plan
        (rounded up to a power of two) in one shared 1R1W RAM of N x that depth: 256 x
        192 bits on robot-main (six ``fakeregfile_128x64``), 16 x 128 bits of flops on
        robot-min (``fdm_cpl``, ``PktDepth``).
-     - A freed slot can start a new packet before the record of the last one is
-       granted, so more packets than slots can wait for records; the bound is asserted
-       (``a_pkt_no_overflow``). The plan lists no RAM here.
+     - Packets wait here from their last burst's grant to their record's read. While
+       the channel runs each of them holds a write slot (its last burst's, then the
+       one handed to its record), so WrSlots would do; the store keeps twice that until
+       the bound after a halt is proved, and asserts it (``a_pkt_no_overflow``). The
+       plan lists no RAM here.
    * - A two-entry record request queue in ``fdm_cpl`` and a record data queue in
        ``fdm_burst_w`` as deep as the write slots.
      - With a shallower data queue, records waited behind data bursts' W under full
