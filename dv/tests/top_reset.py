@@ -2,7 +2,7 @@
 flight and a packet half received (design review R15, R16, R17); s_rstn of one channel
 (R3); wb_rstn with the master port checked, and aresetn during Wishbone cycles (R4)."""
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import NextTimeStep, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 import fdm_cfg
@@ -331,6 +331,7 @@ async def control_reset_under_traffic(dut):
             break
     else:
         assert False, "stimulus: never caught a burst half sent"
+    await NextTimeStep()                  # leave ReadOnly before anything is driven
     # No packet may start after the pulse: a channel between packets would see its next
     # one during the drain, where the specification leaves the drop count open.
     for s in senders.values():
