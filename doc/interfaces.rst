@@ -30,9 +30,14 @@ s_frm_rst_n[i] s_clk[i]    ``s_rstn[i]``: monitor, skid, packer framing only
 wb_up          aclk        0 while ``wb_rstn`` is low: soft reset of every channel
 s_up[i]        aclk        0 while ``s_rstn[i]`` is low: soft reset of channel i
 core_up        wb_clk      0 while ``aresetn`` is low: clear enables, resend
+s_up_wb[i]     wb_clk      0 while ``s_rstn[i]`` is low: channel i's status is
+                           not fresh (soft reset reads pending)
 ============== =========== ====================================================
 
-Each reset input is held at least three cycles of the slowest clock.
+The four levels are an ``fdm_rst_sync`` of the raw pin clocked by the receiving
+domain, then an ``fdm_sync`` in that domain: both edges are synchronous, and a
+pulse of any length gives a low level of at least one receiving cycle (low
+within two cycles of the pin falling, high three to four cycles after it rises).
 
 Ingress to packet FIFO (stream domain, per channel)
 ---------------------------------------------------
@@ -180,3 +185,15 @@ Control (fdm_wb)
 ``fdm_hs_sync``; ``sts[i]`` (``fdm_ch_sts_t``) and ``glb_sts`` return the same
 way; ``cnt[i]`` (``fdm_cnt_t``) crosses from stream domain i. Values in
 ``ctl`` are already saturated (``max_beats`` in beats, 1..limit/B).
+
+``ctl[i].valid`` is 1 in every snapshot the control domain sends. In the core it
+reads 0, with enable = 1, in the reset value and until the third transfer after
+the core reset (the first two may have been captured before the control domain
+saw it): a channel starts only once a valid snapshot has shown enable = 0.
+``enable`` is sent as 0 while ``core_up`` is low.
+
+In the control domain the status snapshot is *fresh* from the second
+``sts_update`` after its own reset, ``core_up`` and ``s_up_wb[i]`` are all high
+(the first may have been captured before the reset). Until then, while it shows
+DRAINING, and in the cycle a ``rst_done`` toggle is applied, a soft reset is
+pending: CTRL.soft_reset reads 1 and enable = 1, TAIL and ring writes get ERR.

@@ -8,7 +8,7 @@ module fdm_chctl
     input logic a_rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Control snapshot and domain levels
-    input logic enable_i,
+    input logic enable_i,  // high too while the snapshot is not valid (fdm_wb_ch)
     input logic sr_req_i,
     input logic wb_up_i,
     input logic s_up_i,
@@ -59,7 +59,7 @@ module fdm_chctl
   logic                      rst_done_q;  // toggles at the end of every soft reset
   logic                      rst_done_d;
   logic                      halt_evt_q;  // toggles on every entry to HALTED
-  logic                      need_low_q;  // enable must be seen low before a restart
+  logic                      need_low_q;  // enable must be seen low before a start
   logic                      need_low_d;
   logic       [WaitBits-1:0] wait_q;
   logic       [WaitBits-1:0] wait_d;
@@ -164,7 +164,8 @@ module fdm_chctl
           unique case (state_q)
             StDisabled: begin
               // After a reset the control domain may still hold the old enable and TAIL
-              // (resets it did not request); wait until it has cleared them.
+              // (resets it did not request), and after aresetn the first snapshots may
+              // predate it: wait for a valid snapshot with enable low.
               if (enable_i && !need_low_q) begin
                 state_d   = StRunning;
                 cause_d   = CauseNone;
@@ -212,7 +213,7 @@ module fdm_chctl
       sr_echo_q      <= 1'b0;
       rst_done_q     <= 1'b0;
       halt_evt_q     <= 1'b0;
-      need_low_q     <= 1'b0;
+      need_low_q     <= 1'b1;  // snapshots are not valid until some arrive after the reset
       wait_q         <= '0;
       flush_q        <= 1'b0;
       run_q          <= 1'b0;
@@ -325,6 +326,12 @@ module fdm_chctl
     flush_q |-> tags_empty_i && !rec_busy_i);
   a_no_b_in_flush :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) flush_q |-> !b_pop_i);
+  // need_low clears only on a valid snapshot with enable low; a start needs it clear.
+  a_need_low_holds :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) need_low_q && enable_i |=> need_low_q);
+  a_start_needs_low_seen :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    (state_q == StDisabled) && (state_d == StRunning) |-> !need_low_q);
 
   c_err_in_drain :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni)

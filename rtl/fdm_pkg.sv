@@ -144,6 +144,7 @@ package fdm_pkg;
   // ---------------------------------------------------------------------------
   // Channel control, control domain -> core. Values are already saturated.
   typedef struct packed {
+    logic                  valid;      // 1 in snapshots sent; 0 in the core until one it trusts
     logic                  enable;
     logic                  stall;      // 1: stall policy, 0: drop policy
     logic                  sr_req;     // soft-reset request toggle

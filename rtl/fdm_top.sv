@@ -59,6 +59,16 @@ module fdm_top
   logic             wb_up;  // core view: control domain out of reset
   logic [NumCh-1:0] s_up;  // core view: stream i out of reset
   logic             core_up;  // control view: core out of reset
+  logic [NumCh-1:0] s_up_wb;  // control view: stream i out of reset
+
+  // A reset seen in another domain: a reset synchronizer clocked by the receiving
+  // domain catches a pulse of any length (asynchronous assert) and holds it for two
+  // edges after release; the two-flop sync after it makes the assert edge synchronous
+  // too. The level lasts at least one receiving cycle and both its edges are synchronous.
+  logic             wb_rst_held_n;  // wb_rstn held in aclk
+  logic [NumCh-1:0] s_rst_held_n;  // s_rstn[i] held in aclk
+  logic             a_rst_held_wb_n;  // aresetn held in wb_clk
+  logic [NumCh-1:0] s_rst_held_wb_n;  // s_rstn[i] held in wb_clk
 
   fdm_rst_sync u_a_rst_sync (
       .clk_i (aclk),
@@ -72,13 +82,25 @@ module fdm_top
       .rst_no(w_rst_n)
   );
 
+  fdm_rst_sync u_wb_rst_hold (
+      .clk_i (aclk),
+      .rst_ni(wb_rstn),
+      .rst_no(wb_rst_held_n)
+  );
+
   fdm_sync #(
       .RstVal(1'b1)
   ) u_wb_up_sync (
       .clk_i (aclk),
       .rst_ni(a_rst_n),
-      .d_i   (wb_rstn),
+      .d_i   (wb_rst_held_n),
       .q_o   (wb_up)
+  );
+
+  fdm_rst_sync u_a_rst_hold (
+      .clk_i (wb_clk),
+      .rst_ni(aresetn),
+      .rst_no(a_rst_held_wb_n)
   );
 
   fdm_sync #(
@@ -86,7 +108,7 @@ module fdm_top
   ) u_core_up_sync (
       .clk_i (wb_clk),
       .rst_ni(w_rst_n),
-      .d_i   (aresetn),
+      .d_i   (a_rst_held_wb_n),
       .q_o   (core_up)
   );
 
@@ -103,13 +125,34 @@ module fdm_top
         .rst_no(s_frm_rst_n[i])
     );
 
+    fdm_rst_sync u_s_rst_hold (
+        .clk_i (aclk),
+        .rst_ni(s_rstn[i]),
+        .rst_no(s_rst_held_n[i])
+    );
+
     fdm_sync #(
         .RstVal(1'b1)
     ) u_s_up_sync (
         .clk_i (aclk),
         .rst_ni(a_rst_n),
-        .d_i   (s_rstn[i]),
+        .d_i   (s_rst_held_n[i]),
         .q_o   (s_up[i])
+    );
+
+    fdm_rst_sync u_s_rst_hold_wb (
+        .clk_i (wb_clk),
+        .rst_ni(s_rstn[i]),
+        .rst_no(s_rst_held_wb_n[i])
+    );
+
+    fdm_sync #(
+        .RstVal(1'b1)
+    ) u_s_up_wb_sync (
+        .clk_i (wb_clk),
+        .rst_ni(w_rst_n),
+        .d_i   (s_rst_held_wb_n[i]),
+        .q_o   (s_up_wb[i])
     );
   end
 
@@ -484,6 +527,7 @@ module fdm_top
       .wb_stall_o  (wb_stall),
       .irq_o       (irq),
       .core_up_i   (core_up),
+      .s_up_i      (s_up_wb),
       .aclk_i      (aclk),
       .a_rst_ni    (a_rst_n),
       .ctl_o       (ctl),

@@ -22,6 +22,7 @@ module fdm_wb
     output logic                          wb_stall_o,
     output logic                          irq_o,
     input  logic                          core_up_i,     // 0 while the core is in reset
+    input  logic         [ Cfg.NumCh-1:0] s_up_i,        // 0 while stream i is in reset
     // Core domain
     input  logic                          aclk_i,
     /* verilator lint_off SYNCASYNCNET */  // synchronous use is only in disable iff
@@ -211,6 +212,7 @@ module fdm_wb
         .wb_clk_i    (wb_clk_i),
         .wb_rst_ni   (wb_rst_ni),
         .core_up_i   (core_up_i),
+        .s_up_i      (s_up_i[i]),
         .acc_i       (ch_acc[i]),
         .we_i        (wb_we_i),
         .off_i       (wb_adr_i[ChOffBits-1:0]),

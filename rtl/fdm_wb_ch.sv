@@ -10,6 +10,7 @@ module fdm_wb_ch
     input  logic                        wb_clk_i,
     input  logic                        wb_rst_ni,
     input  logic                        core_up_i,     // 0 while the core is in reset
+    input  logic                        s_up_i,        // 0 while the stream domain is in reset
     input  logic                        acc_i,         // accepted request to this page
     input  logic                        we_i,
     input  logic        [ChOffBits-1:0] off_i,
@@ -42,8 +43,13 @@ module fdm_wb_ch
   localparam int unsigned CtlBits = $bits(fdm_ch_ctl_t);
   localparam int unsigned StsBits = $bits(fdm_ch_sts_t);
   localparam int unsigned CntAllBits = $bits(fdm_cnt_t);
+  localparam int unsigned FreshCount = 2;  // status transfers until one sampled after a reset
+  localparam int unsigned FreshBits = $clog2(FreshCount + 1);
+  localparam int unsigned CtlFreshCount = 3;  // control transfers, the same in the core
+  localparam int unsigned CtlFreshBits = $clog2(CtlFreshCount + 1);
 
   localparam fdm_ch_ctl_t CtlRst = '{
+      valid: 1'b0,
       enable: 1'b0,
       stall: 1'b0,
       sr_req: 1'b0,
@@ -74,6 +80,7 @@ module fdm_wb_ch
   logic        [    HalfBits-1:0] irq_count_q;
   logic        [    HalfBits-1:0] irq_time_q;
   logic                           sts_valid_q;  // a status snapshot taken since the core came up
+  logic        [   FreshBits-1:0] fresh_q;  // status transfers since the last reset seen here
   logic                           halt_seen_q;  // last halt_evt toggle acted on
   logic                           err_irq_q;
 
@@ -82,6 +89,10 @@ module fdm_wb_ch
   logic                           sts_update;
   fdm_cnt_t                       cnt;
   fdm_ch_ctl_t                    ctl;
+  fdm_ch_ctl_t                    ctl_core;  // ctl as delivered in the core
+  logic                           ctl_update;
+  logic        [CtlFreshBits-1:0] ctl_loads_q;  // control transfers since the core reset
+  logic                           ctl_fresh;
 
   logic        [    BaseBits-1:0] ring_base_full;
   logic                           sr_differs;
@@ -93,19 +104,26 @@ module fdm_wb_ch
   logic                           wr;
   logic                           sr_request;
   logic                           rebase;
-  logic                           core_drain;
+  logic                           fresh;
+  logic                           unreq_reset;  // a reset not requested here is not over
+
+  // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
+  // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
+  assign rst_done       = sts_valid_q && (sts.rst_done != rst_seen_q);
 
   // CTRL.soft_reset reads 1 from the request until the cycle after the echo matches,
   // so enable and TAIL writes are refused until the echo's clears have been applied.
-  // A drain the core started itself (s_rstn, wb_rstn) counts as pending too, from the
-  // first snapshot that shows it: writes then would be undone when it ends.
-  assign sr_differs = (sr_req_q != sts.sr_echo);
-  assign core_drain = sts_valid_q && (sts.state == StDraining);
-  assign sr_pending = sr_differs || sr_wait_q || core_drain;
-  assign sr_echo    = sr_wait_q && !sr_differs;
-  // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
-  // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
-  assign rst_done   = sts_valid_q && (sts.rst_done != rst_seen_q);
+  // Resets this domain did not request (aresetn, wb_rstn, s_rstn) are pending too
+  // until a fresh snapshot shows the channel out of DRAINING: writes then would be
+  // undone when the drain ends. So is the cycle rst_done is applied, as its clears
+  // override a write in the same cycle. s_rstn reaches this domain 2-3 cycles late
+  // (s_up_i); a write accepted before that is ordered before the reset and undone by
+  // it, like any write just before a reset.
+  assign fresh          = core_up_i && s_up_i && (fresh_q == FreshBits'(FreshCount));
+  assign unreq_reset    = !fresh || (sts.state == StDraining) || rst_done;
+  assign sr_differs     = (sr_req_q != sts.sr_echo);
+  assign sr_pending     = sr_differs || sr_wait_q || unreq_reset;
+  assign sr_echo        = sr_wait_q && !sr_differs;
 
   assign ring_base_full = BaseBits'({ring_base_q, RingAlignBits'(0)});
 
@@ -251,9 +269,12 @@ module fdm_wb_ch
   // ---------------------------------------------------------------------------
   // Control snapshot to the core (resampled continuously, latest wins)
   // ---------------------------------------------------------------------------
+  // enable is gated with core_up: a snapshot captured in the cycle after core_up falls,
+  // before enable_q clears, must not carry the old enable.
   always_comb begin
     ctl           = CtlRst;
-    ctl.enable    = enable_q;
+    ctl.valid     = 1'b1;
+    ctl.enable    = enable_q && core_up_i;
     ctl.stall     = stall_q;
     ctl.sr_req    = sr_req_q;
     ctl.weight    = weight_q;
@@ -274,11 +295,31 @@ module fdm_wb_ch
       .src_data_i  (ctl),
       .dst_clk_i   (aclk_i),
       .dst_rst_ni  (a_rst_ni),
-      .dst_data_o  (ctl_o),
-      /* verilator lint_off PINCONNECTEMPTY */  // values are read as levels
-      .dst_update_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .dst_data_o  (ctl_core),
+      .dst_update_o(ctl_update)
   );
+
+  // After aresetn the first two transfers may predate it: the one held at the reset,
+  // and one captured on an acknowledge sent before the reset, at the first wb_clk edge
+  // after it, before core_up can fall. From the third on they were captured with
+  // enable cleared or gated.
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      ctl_loads_q <= '0;
+    end else if (ctl_update && (ctl_loads_q != CtlFreshBits'(CtlFreshCount))) begin
+      ctl_loads_q <= ctl_loads_q + 1'b1;
+    end
+  end
+
+  assign ctl_fresh = ctl_core.valid && (ctl_loads_q == CtlFreshBits'(CtlFreshCount));
+
+  // The core's channel control acts on enable alone: a snapshot that is not valid reads
+  // as enabled there, so its need_low holds until a valid snapshot shows enable low.
+  always_comb begin
+    ctl_o        = ctl_core;
+    ctl_o.valid  = ctl_fresh;
+    ctl_o.enable = ctl_core.enable || !ctl_fresh;
+  end
 
   // ---------------------------------------------------------------------------
   // Status and counter snapshots from the core and the stream domain
@@ -295,6 +336,18 @@ module fdm_wb_ch
       .dst_data_o  (sts),
       .dst_update_o(sts_update)
   );
+
+  // The first transfer after a reset may have been captured before it and acknowledged
+  // only now; the second was captured after it.
+  always_ff @(posedge wb_clk_i or negedge wb_rst_ni) begin
+    if (!wb_rst_ni) begin
+      fresh_q <= '0;
+    end else if (!core_up_i || !s_up_i) begin
+      fresh_q <= '0;
+    end else if (sts_update && (fresh_q != FreshBits'(FreshCount))) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
 
   fdm_hs_sync #(
       .Width (CntAllBits),
@@ -340,6 +393,9 @@ module fdm_wb_ch
 
   // HEAD is 0 whenever the core shows DISABLED (power-up or after any soft reset,
   // including those the core starts itself), so those snapshots re-baseline too.
+  // Snapshots that are not yet fresh do not: HEAD moves only by completions or to 0
+  // with DISABLED, so their differences are real completions (records that retire
+  // while s_rstn drains the channel), and a rebase would drop them unsignalled.
   assign rebase = !sts_valid_q || !core_up_i || sr_echo || rst_done || (sts.state == StDisabled);
 
   fdm_wb_irq u_irq (
@@ -384,6 +440,27 @@ module fdm_wb_ch
   a_core_down_clears :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     !core_up_i |=> !enable_q && !sr_req_q && (tail_q == '0) && disabled_q);
+  // Enable and TAIL writes are refused while a soft reset is pending, and one that is
+  // acknowledged is not undone by a clear in the same cycle.
+  a_pending_refuses :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    acc_i && we_i && sr_pending &&
+      ((off_i == ChTail) || ((off_i == ChCtrl) && merged[CtrlEnableBit])) |-> err_o);
+  a_tail_write_kept :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    wr && (off_i == ChTail) |=> tail_q == $past(
+      merged[IdxBits-1:0]
+  ));
+  a_enable_write_kept :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    wr && (off_i == ChCtrl) && merged[CtrlEnableBit] && !sr_request |=> enable_q);
+  a_fresh_max :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) 32'(fresh_q) <= FreshCount);
+  a_fresh_clear :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    !core_up_i || !s_up_i |=> fresh_q == '0);
+  a_ctl_fresh_max :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) 32'(ctl_loads_q) <= CtlFreshCount);
 
   c_ring_wr_locked :
   cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
