@@ -130,7 +130,7 @@ Units
      - Wishbone slave, registers, snapshots, coalescing, ``irq``
 
 Shared wrappers: ``fdm_fifo`` (flop FIFO), ``fdm_sync``, ``fdm_hs_sync``,
-``fdm_rst_sync``. ``fdm_top`` only wires the units and synchronizes resets;
+``fdm_rst_sync``, ``fdm_rst_level``. ``fdm_top`` only wires the units and synchronizes resets;
 ``fdm_top_min`` is robot-min.
 
 What passes between them (signals in :doc:`interfaces`):
@@ -235,8 +235,9 @@ counters, stream -> WB          handshake bundle, resampled      ``fdm_wb_ch`` `
 soft-reset request / echo       toggle bits in the control and   ``fdm_wb_ch``, ``fdm_chctl``
                                 status snapshots
 reset de-assertion              ``fdm_rst_sync``                 ``fdm_top``
-reset levels into other         ``fdm_sync``: ``wb_up``,         ``fdm_top``
-domains                         ``s_up[i]``, ``core_up``
+reset levels into other         ``fdm_rst_level``: ``wb_up``,    ``fdm_top``
+domains                         ``s_up[i]``, ``core_up``,
+                                ``s_up_wb[i]``
 =============================== ================================ ============================
 
 Every crossing gray pointer is a source-domain register that moves by at most one
@@ -248,8 +249,12 @@ with an old ring base.
 Resets
 ~~~~~~
 
-All resets are active low, asserted asynchronously and de-asserted through
-``fdm_rst_sync`` in each domain that uses them.
+All resets are active low. ``aclk`` and ``wb_clk`` logic resets asynchronously,
+de-asserted through ``fdm_rst_sync``. In a stream domain both groups (block and
+framing) assert and de-assert on an ``s_clk`` edge (``fdm_rst_sync`` with
+``SyncAssert``): each group keeps running while the other resets and samples its
+flops, TREADY among them, so an asynchronous assert there would be a reset-domain
+crossing.
 
 .. list-table::
    :header-rows: 1
@@ -259,9 +264,9 @@ All resets are active low, asserted asynchronously and de-asserted through
      - resets
      - other domains see
    * - ``aresetn``
-     - core; in every stream domain (as ``s_blk_rst_n[i]``) the FIFO write half, token
-       and status FIFO ends, snapshot ends and counters; the open packet is discarded
-       to its end
+     - core; in every stream domain (as ``s_blk_rst_n[i]``, from the core's
+       synchronized reset) the FIFO write half, token and status FIFO ends, snapshot
+       ends and counters; the open packet is discarded to its end
      - control: ``core_up`` low clears enable, TAIL and the soft-reset request, makes
        the ring registers writable and re-baselines the coalescer; an accepted
        Wishbone cycle still completes
@@ -270,7 +275,16 @@ All resets are active low, asserted asynchronously and de-asserted through
      - core: ``wb_up`` low is a soft reset of every channel
    * - ``s_rstn[i]``
      - channel i's monitor, skid, claim and packer framing only
-     - core: ``s_up[i]`` low is a soft reset of channel i
+     - core: ``s_up[i]`` low is a soft reset of channel i; control: soft reset
+       pending
+
+Another domain sees a reset as a level (``fdm_rst_level``): a reset synchronizer
+clocked by the receiving domain catches a pulse of any length, and a two-flop
+sync after it makes both edges synchronous. The level is taken from the source
+domain's synchronized reset (``a_rst_n``, ``w_rst_n``, ``s_frm_rst_n[i]``), so one
+synchronizer decides whether a runt pulse happened and the core drains exactly for
+the framing resets the stream side took. The control domain takes ``s_rstn[i]``
+from the pin, for the earliest view.
 
 A soft reset started by ``wb_rstn`` or ``s_rstn[i]`` waits, after its drain, for
 that reset to be released before it flushes. Its end toggles ``rst_done`` in the
@@ -279,10 +293,16 @@ a requested soft reset. After ``s_rstn[i]`` the stream side drops every packet (
 running, drop policy, whatever CTRL says) until that flush reaches it, so the rest
 of a cut packet never frames as a new one (``fdm_pktfifo``).
 
-Each reset input is held for at least three cycles of the slowest clock, with all
-clocks running: ``core_up``, ``wb_up`` and ``s_up[i]`` are
-two-flop samples of the raw reset in another domain and must see the pulse. The
-stream source is reset with ``s_rstn[i]``; TREADY is a flop that is low in reset.
+After ``aresetn`` the first control snapshots the core receives may predate the
+control domain's clears; the core trusts them (``valid``) from the third transfer
+after its reset, and until then neither enable nor the soft-reset toggle acts; a
+channel starts only after a trusted snapshot with enable low (``need_low``).
+
+Input rules: clocks run during and after every reset; ``aresetn`` is held low for
+at least four ``wb_clk`` cycles (longer than ``core_up`` takes to fall, so the
+trusted snapshots were captured after the clears); ``s_rstn[i]`` and ``wb_rstn`` may
+be of any width the cell library accepts. The stream source is reset with
+``s_rstn[i]``; TREADY is a flop that is low in reset.
 
 Descriptors and completion records
 ----------------------------------
@@ -503,13 +523,18 @@ ERR, with no effect:
 * unmapped: global 0x020-0x0FF, channel offsets 0x4C-0x7F, pages past channel N-1,
   or an address not a multiple of 4;
 * a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above),
-  or while a soft reset is pending;
+  or while a requested soft reset is pending;
 * a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending.
 
-A soft reset is pending from the request until the cycle after its echo, and also
-while the status snapshot shows DRAINING (a drain the core started for ``s_rstn[i]``
-or ``wb_rstn``): writes then would be undone when it ends. Such a drain is visible
-some 40 ns after the reset; a write inside that window is accepted and then undone.
+A soft reset is pending, and CTRL.soft_reset reads 1, from the request until the
+cycle after its echo, and also for resets the control domain did not request: from
+its own reset, ``core_up`` low or ``s_rstn[i]`` low until the second status
+snapshot after them (the first may have been captured before), then while that
+snapshot shows DRAINING, and in the cycle ``rst_done`` is applied. Writes then would
+be undone when the drain ends. ``s_rstn[i]`` reaches the control domain two to
+three ``wb_clk`` cycles late; a write accepted before that is ordered before the
+reset and is undone by it. After any reset, software waits for CTRL.soft_reset = 0
+before it writes TAIL or enable (at power-up about 15 ``wb_clk`` cycles).
 
 Writes to read-only registers, on either page, are acknowledged and ignored.
 

@@ -287,6 +287,11 @@ class FdmEnv:
         for ch in range(self.cfg.num_ch):
             getattr(dut, f"s{ch}_rstn").value = 1
         await Timer(int(self.slowest_ns() * 6), unit="ns")
+        # Software waits for CTRL.soft_reset = 0 after a reset before TAIL and enable.
+        for ch in range(self.cfg.num_ch):
+            start = get_sim_time("ns")
+            while (await self.ch_read(ch, "CTRL")) & fdm_cfg.CTRL_SOFT_RESET:
+                assert get_sim_time("ns") - start < 10_000, f"ch{ch} soft reset pending after power-up"
 
     def _on_packet(self, ch, pkt):
         self.packets_seen[ch] += 1

@@ -8,7 +8,8 @@ module fdm_chctl
     input logic a_rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Control snapshot and domain levels
-    input logic enable_i,  // high too while the snapshot is not valid (fdm_wb_ch)
+    input logic ctl_valid_i,  // the snapshot was captured after the core's last reset
+    input logic enable_i,
     input logic sr_req_i,
     input logic wb_up_i,
     input logic s_up_i,
@@ -78,6 +79,7 @@ module fdm_chctl
   // Events
   // ---------------------------------------------------------------------------
   logic                      active;
+  logic                      enabled;
   logic                      b_err;
   logic                      data_err;
   logic                      data_last;
@@ -100,7 +102,10 @@ module fdm_chctl
   // Any halt ends record-keeping: later packets get no record.
   assign pkt_ok_o = data_last && !b_err && active;
 
-  assign sr_new = (sr_req_i != sr_seen_q);
+  // Until a snapshot captured after the core's reset arrives, enable and the request
+  // toggle may be stale (aresetn): neither acts.
+  assign enabled = ctl_valid_i && enable_i;
+  assign sr_new = ctl_valid_i && (sr_req_i != sr_seen_q);
   assign soft_reset = sr_new || !wb_up_i || !s_up_i;
   assign drained    = tags_empty_i && !rec_busy_i && !rd_busy_i && wb_up_i && s_up_i &&
                       !flush_done_i;  // four-phase: the last flush acknowledge has fallen
@@ -144,7 +149,7 @@ module fdm_chctl
     sr_seen_d = sr_seen_q;
     sr_echo_d = sr_echo_q;
     rst_done_d = rst_done_q;
-    need_low_d = need_low_q && enable_i;
+    need_low_d = need_low_q && !(ctl_valid_i && !enable_i);
     wait_d    = wait_q;
     flush_d   = flush_q;
 
@@ -158,7 +163,7 @@ module fdm_chctl
       StDisabled, StRunning, StPaused, StHalted: begin
         if (soft_reset) begin
           state_d   = StDraining;
-          sr_seen_d = sr_req_i;
+          if (ctl_valid_i) sr_seen_d = sr_req_i;
           wait_d    = '0;
         end else begin
           unique case (state_q)
@@ -166,7 +171,7 @@ module fdm_chctl
               // After a reset the control domain may still hold the old enable and TAIL
               // (resets it did not request), and after aresetn the first snapshots may
               // predate it: wait for a valid snapshot with enable low.
-              if (enable_i && !need_low_q) begin
+              if (enabled && !need_low_q) begin
                 state_d   = StRunning;
                 cause_d   = CauseNone;
                 err_idx_d = '0;
@@ -174,11 +179,11 @@ module fdm_chctl
             end
             StRunning: begin
               if (err_valid) state_d = StHalted;
-              else if (!enable_i) state_d = StPaused;
+              else if (!enabled) state_d = StPaused;
             end
             StPaused: begin
               if (err_valid) state_d = StHalted;
-              else if (enable_i) state_d = StRunning;
+              else if (enabled) state_d = StRunning;
             end
             default: ;  // HALTED holds until a soft reset
           endcase
@@ -328,7 +333,12 @@ module fdm_chctl
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) flush_q |-> !b_pop_i);
   // need_low clears only on a valid snapshot with enable low; a start needs it clear.
   a_need_low_holds :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) need_low_q && enable_i |=> need_low_q);
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    need_low_q && !(ctl_valid_i && !enable_i) |=> need_low_q);
+  a_no_stale_request :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !ctl_valid_i |=> $stable(
+      sr_seen_q
+  ));
   a_start_needs_low_seen :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     (state_q == StDisabled) && (state_d == StRunning) |-> !need_low_q);

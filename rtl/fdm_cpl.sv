@@ -185,6 +185,7 @@ module fdm_cpl
     fdm_chctl u_chctl (
         .aclk_i        (aclk_i),
         .a_rst_ni      (a_rst_ni),
+        .ctl_valid_i   (ctl_i[i].valid),
         .enable_i      (ctl_i[i].enable),
         .sr_req_i      (ctl_i[i].sr_req),
         .wb_up_i       (wb_up_i),

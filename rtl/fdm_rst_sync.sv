@@ -1,5 +1,9 @@
-// Reset synchronizer: asynchronous assert, de-assert synchronized to clk_i.
-module fdm_rst_sync (
+// Reset synchronizer: asynchronous assert, de-assert synchronized to clk_i. With
+// SyncAssert the output asserts on a clk_i edge too, two cycles later, for reset groups
+// whose neighbours in the same clock keep running (the clock runs during reset).
+module fdm_rst_sync #(
+    parameter bit SyncAssert = 1'b0
+) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no
@@ -18,6 +22,17 @@ module fdm_rst_sync (
     end
   end
 
-  assign rst_no = sync_q;
+  if (SyncAssert) begin : gen_sync_assert
+    // Not reset: they take the synchronizer's level within two edges of the reset.
+    logic [1:0] assert_q;
+
+    always_ff @(posedge clk_i) begin
+      assert_q <= {assert_q[0], sync_q};
+    end
+
+    assign rst_no = assert_q[1];
+  end else begin : gen_async_assert
+    assign rst_no = sync_q;
+  end
 
 endmodule

@@ -58,18 +58,9 @@ module fdm_top
   logic [NumCh-1:0] s_blk_rst_n;  // stream i: crossing ends and counters (block reset)
   logic [NumCh-1:0] s_frm_rst_n;  // stream i: monitor, skid, packer framing
   logic             wb_up;  // core view: control domain out of reset
-  logic [NumCh-1:0] s_up;  // core view: stream i out of reset
+  logic [NumCh-1:0] s_up;  // core view: stream i framing out of reset
   logic             core_up;  // control view: core out of reset
-  logic [NumCh-1:0] s_up_wb;  // control view: stream i out of reset
-
-  // A reset seen in another domain: a reset synchronizer clocked by the receiving
-  // domain catches a pulse of any length (asynchronous assert) and holds it for two
-  // edges after release; the two-flop sync after it makes the assert edge synchronous
-  // too. The level lasts at least one receiving cycle and both its edges are synchronous.
-  logic             wb_rst_held_n;  // wb_rstn held in aclk
-  logic [NumCh-1:0] s_rst_held_n;  // s_rstn[i] held in aclk
-  logic             a_rst_held_wb_n;  // aresetn held in wb_clk
-  logic [NumCh-1:0] s_rst_held_wb_n;  // s_rstn[i] held in wb_clk
+  logic [NumCh-1:0] s_up_wb;  // control view: s_rstn[i] high
 
   fdm_rst_sync u_a_rst_sync (
       .clk_i (aclk),
@@ -83,77 +74,56 @@ module fdm_top
       .rst_no(w_rst_n)
   );
 
-  fdm_rst_sync u_wb_rst_hold (
-      .clk_i (aclk),
-      .rst_ni(wb_rstn),
-      .rst_no(wb_rst_held_n)
+  // Levels come from the source domain's synchronized reset, not the pin, so one
+  // synchronizer decides whether a runt pulse happened and every domain agrees.
+  fdm_rst_level u_wb_up (
+      .clk_i     (aclk),
+      .rst_ni    (a_rst_n),
+      .src_rst_ni(w_rst_n),
+      .up_o      (wb_up)
   );
 
-  fdm_sync #(
-      .RstVal(1'b1)
-  ) u_wb_up_sync (
-      .clk_i (aclk),
-      .rst_ni(a_rst_n),
-      .d_i   (wb_rst_held_n),
-      .q_o   (wb_up)
-  );
-
-  fdm_rst_sync u_a_rst_hold (
-      .clk_i (wb_clk),
-      .rst_ni(aresetn),
-      .rst_no(a_rst_held_wb_n)
-  );
-
-  fdm_sync #(
-      .RstVal(1'b1)
-  ) u_core_up_sync (
-      .clk_i (wb_clk),
-      .rst_ni(w_rst_n),
-      .d_i   (a_rst_held_wb_n),
-      .q_o   (core_up)
+  fdm_rst_level u_core_up (
+      .clk_i     (wb_clk),
+      .rst_ni    (w_rst_n),
+      .src_rst_ni(a_rst_n),
+      .up_o      (core_up)
   );
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_s_rst
-    fdm_rst_sync u_blk_rst_sync (
+    // Both stream reset groups assert on an s_clk edge: the other group keeps running
+    // and samples their flops (reset-domain crossing), and TREADY is one of them.
+    fdm_rst_sync #(
+        .SyncAssert(1'b1)
+    ) u_blk_rst_sync (
         .clk_i (s_clk[i]),
-        .rst_ni(aresetn),
+        .rst_ni(a_rst_n),
         .rst_no(s_blk_rst_n[i])
     );
 
-    fdm_rst_sync u_frm_rst_sync (
+    fdm_rst_sync #(
+        .SyncAssert(1'b1)
+    ) u_frm_rst_sync (
         .clk_i (s_clk[i]),
         .rst_ni(s_rstn[i]),
         .rst_no(s_frm_rst_n[i])
     );
 
-    fdm_rst_sync u_s_rst_hold (
-        .clk_i (aclk),
-        .rst_ni(s_rstn[i]),
-        .rst_no(s_rst_held_n[i])
+    // The core drains and flushes for the framing reset the stream side really took.
+    fdm_rst_level u_s_up (
+        .clk_i     (aclk),
+        .rst_ni    (a_rst_n),
+        .src_rst_ni(s_frm_rst_n[i]),
+        .up_o      (s_up[i])
     );
 
-    fdm_sync #(
-        .RstVal(1'b1)
-    ) u_s_up_sync (
-        .clk_i (aclk),
-        .rst_ni(a_rst_n),
-        .d_i   (s_rst_held_n[i]),
-        .q_o   (s_up[i])
-    );
-
-    fdm_rst_sync u_s_rst_hold_wb (
-        .clk_i (wb_clk),
-        .rst_ni(s_rstn[i]),
-        .rst_no(s_rst_held_wb_n[i])
-    );
-
-    fdm_sync #(
-        .RstVal(1'b1)
-    ) u_s_up_wb_sync (
-        .clk_i (wb_clk),
-        .rst_ni(w_rst_n),
-        .d_i   (s_rst_held_wb_n[i]),
-        .q_o   (s_up_wb[i])
+    // The control domain takes the pin, for the earliest view; a runt it alone sees
+    // only holds writes until a fresh status snapshot.
+    fdm_rst_level u_s_up_wb (
+        .clk_i     (wb_clk),
+        .rst_ni    (w_rst_n),
+        .src_rst_ni(s_rstn[i]),
+        .up_o      (s_up_wb[i])
     );
   end
 

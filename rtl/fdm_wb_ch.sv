@@ -167,7 +167,9 @@ module fdm_wb_ch
     if (we_i) begin
       unique case (off_i)
         // Ring registers only while DISABLED: records in flight use the latched ring.
-        ChRingBaseLo, ChRingBaseHi, ChRingLog2: err_o = !disabled_q || sr_pending;
+        // Only a requested soft reset holds them: after the other resets the ring is
+        // latched again at the next start, which needs an enable that waits anyway.
+        ChRingBaseLo, ChRingBaseHi, ChRingLog2: err_o = !disabled_q || sr_differs || sr_wait_q;
         ChCtrl: err_o = merged[CtrlEnableBit] && sr_pending;
         ChTail: err_o = sr_pending;
         default: ;
@@ -269,14 +271,14 @@ module fdm_wb_ch
   // ---------------------------------------------------------------------------
   // Control snapshot to the core (resampled continuously, latest wins)
   // ---------------------------------------------------------------------------
-  // enable is gated with core_up: a snapshot captured in the cycle after core_up falls,
-  // before enable_q clears, must not carry the old enable.
+  // enable and the request are gated with core_up: a snapshot captured in the cycle
+  // after core_up falls, before the registers clear, must not carry the old values.
   always_comb begin
     ctl           = CtlRst;
     ctl.valid     = 1'b1;
     ctl.enable    = enable_q && core_up_i;
     ctl.stall     = stall_q;
-    ctl.sr_req    = sr_req_q;
+    ctl.sr_req    = sr_req_q && core_up_i;
     ctl.weight    = weight_q;
     ctl.ring_base = ring_base_full;
     ctl.ring_log2 = ring_log2_q;
@@ -299,10 +301,10 @@ module fdm_wb_ch
       .dst_update_o(ctl_update)
   );
 
-  // After aresetn the first two transfers may predate it: the one held at the reset,
-  // and one captured on an acknowledge sent before the reset, at the first wb_clk edge
-  // after it, before core_up can fall. From the third on they were captured with
-  // enable cleared or gated.
+  // After aresetn the first two transfers may predate the clears: the one held at the
+  // reset, and one captured on an acknowledge sent before the reset, at the first wb_clk
+  // edge after it, before core_up can fall. With aresetn held for its minimum width
+  // (longer than core_up takes to fall) the third was captured after the clears.
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
       ctl_loads_q <= '0;
@@ -313,12 +315,10 @@ module fdm_wb_ch
 
   assign ctl_fresh = ctl_core.valid && (ctl_loads_q == CtlFreshBits'(CtlFreshCount));
 
-  // The core's channel control acts on enable alone: a snapshot that is not valid reads
-  // as enabled there, so its need_low holds until a valid snapshot shows enable low.
+  // The core's channel control acts on enable and the request toggle only while valid.
   always_comb begin
-    ctl_o        = ctl_core;
-    ctl_o.valid  = ctl_fresh;
-    ctl_o.enable = ctl_core.enable || !ctl_fresh;
+    ctl_o       = ctl_core;
+    ctl_o.valid = ctl_fresh;
   end
 
   // ---------------------------------------------------------------------------
