@@ -139,3 +139,106 @@ or run that covers it (cocotb tests as ``module.test`` in ``dv/tests``).
      - medium
      - Channel stride 0x80.
      - ``test_regmap.py`` (header, package and testbench map agree; channel page fits 0x80)
+
+Second review
+-------------
+
+A second review of the plan worked six more cases through it; all six held for the
+plan. The changes made for them were reviewed in turn (rows R26-R30).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R20
+     - ``s_rstn[2]`` drains a running channel to HEAD = TAIL = 0, but the control
+       domain keeps enable and TAIL = 24; the next TAIL write is ACKed and halts the
+       channel with RING_OVERRUN, and the coalescer reads HEAD 20 -> 0 as 65,516
+       completions. After ``wb_rstn`` an enable or TAIL write is ACKed while the
+       drain still runs, then wiped.
+     - high
+     - The end of every drain toggles ``rst_done``, which clears enable and TAIL and
+       re-baselines the coalescer. Soft reset reads pending from the control
+       domain's own view of ``s_rstn[i]`` (two to three ``wb_clk`` cycles), of its own
+       reset and of ``core_up``, until the second status snapshot after them, while
+       that snapshot shows DRAINING, and in the cycle the clear applies.
+     - ``top_resets.stream_reset_at_head_20_tail_24``, ``writes_right_after_control_reset``, ``tail_writes_across_stream_reset``; SVA ``a_pending_refuses``, ``a_tail_write_kept`` (``fdm_wb_ch``)
+   * - R21
+     - Reset levels reach running logic of another domain with an asynchronous
+       edge, and a pulse shorter than a receiving clock period is missed: the stream
+       side then waits for a flush that never comes.
+     - high
+     - ``fdm_rst_level``: a reset synchronizer in the receiving domain catches any
+       pulse, a two-flop sync makes both edges synchronous; levels come from the
+       source's synchronized reset. Inside a stream domain both reset groups assert
+       on an ``s_clk`` edge.
+     - ``top_resets.short_stream_reset_pulse``, ``short_control_reset_pulse``, ``stream_reset_fall_at_16_phases``; metastability itself is outside zero-delay simulation
+   * - R22
+     - ``aresetn`` 700 bytes into a 1,500-byte packet: the rest enters the emptied
+       FIFO with a status entry for 1,500 bytes; the channel hangs.
+     - high
+     - The block reset marks the open packet discarded to its end (``fdm_ingress``,
+       as built). The test found the core restarting on the old enable and TAIL
+       after ``aresetn``; the core now trusts control snapshots from the third
+       transfer after its reset and starts a channel only after a trusted one with
+       enable low.
+     - ``top_cases.block_reset_mid_packet_drop``, ``_stall``, ``block_reset_remainder_after_rearm_drop``, ``_stall``
+   * - R23
+     - Packet 5's last B is OKAY, packet 6's first B one cycle later is DECERR;
+       the halt withholds packet 5's record, which is due.
+     - medium
+     - Records due before the halt still issue in HALTED (as built); the
+       specification says so.
+     - ``top_cases.good_record_beside_next_decerr`` (Bs one cycle apart)
+   * - R24
+     - Three last-burst Bs in successive cycles free three slots that data bursts
+       take while the records are in the pipeline; two records wait ~100 cycles.
+     - medium
+     - A packet's last data B hands its slot to the record; a dropped record
+       releases it.
+     - ``top_cases.record_latency_all_slots_taken``, ``record_latency_slot_pressure_random`` (worst 6 cycles; neither reproduced the wait on the old RTL); SVA ``a_rec_has_slot``, ``a_hand_count``
+   * - R25
+     - RUNT_MIN = 128, 64-byte buffer, 1,000-byte packet: if the FIFO counts bytes
+       it receives the packet never commits and every later one is a runt.
+     - medium
+     - RUNT_MIN is compared with kept stream bytes, truncated ones included; the
+       ingress signals the commit, also on a beat whose bytes are all cut.
+     - ``top_cases.runt_min_above_buffer_length``, ``runt_min_above_buffer_length_127``; ``test_model.test_runt_min_counts_truncated_bytes_with_short_buffers``
+   * - R26
+     - Short ``aresetn`` (0.5 ns) with a stale control snapshot in flight: a second
+       snapshot captured before the control domain clears enable starts the
+       channel on the old TAIL and ring.
+     - medium
+     - Trust from the third transfer after the core's reset, enable and request
+       sent as 0 while ``core_up`` is low, and an input rule: ``aresetn`` low for at
+       least four ``wb_clk`` cycles.
+     - ``top_resets.short_block_reset_pulse`` (outside the input rule, kept); ``top_cases.block_reset_*``
+   * - R27
+     - The stale snapshot's soft-reset toggle differs from the core's reset echo:
+       a drain nobody requested after ``aresetn``.
+     - low
+     - The toggle acts only in trusted snapshots (``a_no_stale_request``).
+     - ``top_cases.block_reset_*`` (STATUS DISABLED after the reset)
+   * - R28
+     - A runt ``s_rstn`` pulse resets the stream framing but not the aclk
+       synchronizer; the channel drops every packet for good.
+     - low
+     - Levels come from the source domain's synchronized reset.
+     - ``top_resets.short_stream_reset_pulse``
+   * - R29
+     - The freshness hold makes ring writes ERR for ~10 ``wb_clk`` cycles after
+       power-up; the register map does not say so.
+     - low
+     - Ring registers are held only by a requested soft reset; the map says to wait
+       for CTRL.soft_reset = 0 before TAIL and enable; the testbench does.
+     - every top-level module (``FdmEnv.start``)
+   * - R30
+     - The interface description still gave the old commit point.
+     - low
+     - ``pk_commit`` and ``pk_nbytes`` rows rewritten.
+     - ``doc/interfaces.rst``

@@ -162,9 +162,9 @@ module fdm_chctl
     unique case (state_q)
       StDisabled, StRunning, StPaused, StHalted: begin
         if (soft_reset) begin
-          state_d   = StDraining;
+          state_d = StDraining;
           if (ctl_valid_i) sr_seen_d = sr_req_i;
-          wait_d    = '0;
+          wait_d = '0;
         end else begin
           unique case (state_q)
             StDisabled: begin
@@ -336,9 +336,7 @@ module fdm_chctl
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     need_low_q && !(ctl_valid_i && !enable_i) |=> need_low_q);
   a_no_stale_request :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !ctl_valid_i |=> $stable(
-      sr_seen_q
-  ));
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !ctl_valid_i |=> $stable(sr_seen_q));
   a_start_needs_low_seen :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     (state_q == StDisabled) && (state_d == StRunning) |-> !need_low_q);

@@ -277,27 +277,27 @@ module fdm_ingress
 
   // A first beat already offered keeps its decision; run_i may fall meanwhile.
   assign accept_now = (offer_q || run_i) && tok_valid_i && !flush_i;
-  assign acc        = op_first ? accept_now : acc_q;
-  assign discarded  = op_first ? flush_i : (disc_q || flush_i);
-  assign fwd        = acc && !discarded;
+  assign acc = op_first ? accept_now : acc_q;
+  assign discarded = op_first ? flush_i : (disc_q || flush_i);
+  assign fwd = acc && !discarded;
 
   // Stall policy holds a first beat without a token; dropped and discarded beats
   // drain without the packer.
-  assign proceed    = fwd ? pk_ready_i : (!op_first || !stall_i);
-  assign op_done    = head_valid && proceed;
-  assign head_pop   = op_done && !(op_close && head.beat);
+  assign proceed = fwd ? pk_ready_i : (!op_first || !stall_i);
+  assign op_done = head_valid && proceed;
+  assign head_pop = op_done && !(op_close && head.beat);
 
   // Commit point: RUNT_MIN kept bytes received on the stream, those cut by truncation
   // included, so a buffer shorter than RUNT_MIN still commits a long packet (it then
   // holds at most RUNT_MIN bytes of speculative rows); never at zero bytes.
-  assign runt_sel   = offer_q ? runt_hold_q : runt_min_i;
-  assign runt_one   = (runt_sel == '0) ? RuntBits'(1) : runt_sel;
-  assign to_commit  = op_first ? runt_one : to_commit_q;
+  assign runt_sel = offer_q ? runt_hold_q : runt_min_i;
+  assign runt_one = (runt_sel == '0) ? RuntBits'(1) : runt_sel;
+  assign to_commit = op_first ? runt_one : to_commit_q;
 
   // Truncation: take no more than the buffer bytes left.
-  assign room       = op_first ? tok_len_i : room_q;
-  assign fits       = (room[LenBits-1:NbBits] != '0) || (room[NbBits-1:0] >= op_nbytes);
-  assign take       = fits ? op_nbytes : room[NbBits-1:0];
+  assign room = op_first ? tok_len_i : room_q;
+  assign fits = (room[LenBits-1:NbBits] != '0) || (room[NbBits-1:0] >= op_nbytes);
+  assign take = fits ? op_nbytes : room[NbBits-1:0];
 
   assign commit_now = (!op_first && commit_q) ||
                       ((op_nbytes != '0) && (to_commit <= RuntBits'(op_nbytes)));
