@@ -84,8 +84,10 @@ foreach src $all_clks {
   }
 }
 
-# Reset ports also feed the other domains' level synchronizers. There the bound is for the
-# on-chip wire, so the port's own input delay is added to it.
+# s_rstn[i] also feeds the control domain's level synchronizer straight from the port
+# (the other levels start at a synchronizer's flop and fall under the bounds above).
+# There the bound is for the on-chip wire, so the port's own input delay is added to it;
+# the loop covers every reset port, and finds no path where there is none.
 set reset_clks [dict create aresetn aclk wb_rstn wb_clk]
 for {set i 0} {$i < $num_ch} {incr i} { dict set reset_clks "s_rstn\[$i\]" s_clk$i }
 dict for {port src} $reset_clks {

@@ -77,8 +77,8 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 | packets dropped, all channels streaming 1,500-byte packets at a beat per stream cycle, 100-cycle B latency, 50 packets per channel | 0 of 400 | 0 of 100 | 0 | `make test` (`top_bench.throughput`) |
 | W-channel utilisation in that run | 0.810 | 0.405 | (offered 0.82 / 0.41) | `make test` (`top_bench.throughput`) |
 | idle W cycles between bursts in that run, mean / max | 3.07 / 46 | 38.3 / 104 | - | `make test` (`top_bench.throughput`) |
-| record AW after the packet's last data B, max cycles: full load / light load / light load with 50 % AWREADY back-pressure | 9 / 6 / 9 | 6 / 6 / 8 | <= 64 | `make test` (`top_bench.throughput`, `latency`, `latency_awready_backpressure`) |
-| bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 161 / 120 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
+| record AW after the packet's last data B, max cycles: full load / light load / light load with 50 % AWREADY back-pressure | 6 / 6 / 10 | 6 / 6 / 7 | <= 64 | `make test` (`top_bench.throughput`, `latency`, `latency_awready_backpressure`) |
+| bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 163 / 128 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 118 passed, 1 skipped (a robot-min-only module); whole run | 12 min 41 s | | aim 10 min | `.ci/run` |
 | cells / area / fakeregfile_128x64 macros | 179,947 / 36,713 um^2 / 38 | not run | - | `make synth` |
@@ -103,18 +103,9 @@ One line each: what, and why it stands.
   modules hit 12 of 30).
 - The completion unit's packet-info store holds 2 x write-slots packets per channel; the
   bound is asserted (`a_pkt_no_overflow`), not proven.
-- A completion record can wait for a B when more records are due than the record
-  reserve while every write slot is taken; the reserve does not rule it out, and the
-  benchmarks never saw it (full-load maximum 9 cycles against 64).
 - WRR weights are exact only while write slots or W are the bottleneck: other channels
   get grants out of turn while the owner refills its two-cycle sizing pipeline, so a
   single channel with bursts under three beats cannot fill W by itself.
-- An enable or TAIL write within about 40 ns after `s_rstn[i]` or `wb_rstn` (before the
-  drain they start shows in the status snapshot) is accepted and then undone when the
-  drain ends.
-- A reset pulse shorter than three cycles of the slowest clock may go unseen by the
-  core; after such an `s_rstn[i]` the stream side drops every packet of that channel
-  until a CTRL soft reset.
 - The Wishbone slave is pipelined, but the testbench's cocotbext-wishbone
   `WishboneMaster` (the served package nearest to a pipelined master) waits for each ACK
   before the next STB, so back-to-back requests are not exercised.
