@@ -666,14 +666,19 @@ class FdmModel:
         self.irq.reset()
 
     def block_reset(self):
-        """aresetn: everything to power-up, counters cleared; memory keeps its content."""
+        """aresetn: the core comes up with every channel DISABLED and HEAD, cause, ERR_INDEX
+        and counters 0; the control domain clears only enable, TAIL and the soft-reset
+        request and re-baselines the coalescer, as software sees it once CTRL.soft_reset
+        reads 0 again. Writes in flight may or may not have landed. Packets open or waiting
+        at the ingress are discarded and count nothing; the caller keeps the open one from
+        packet()."""
         for ch, c in enumerate(self.chans):
             self._soft_reset_start(ch)
-            c.regs_default()
+            c.pending.clear()
             self.reset_done(ch)
             c.cnt = {k: _Bounds() for k in COUNTERS}
-            c.pending.clear()
-            c.cause, c.err_index = Cause.NONE, 0
+            c.cause, c.err_index, c.alt_causes = Cause.NONE, 0, set()
+            c.uncertain = set()  # the core's state is reset, so known again
 
     # ------------------------------------------------------------------ results
 

@@ -384,3 +384,206 @@ def test_counters_on_robot_min_second_channel():
                              "flags": Flag.TRUNC | Flag.NO_TLAST}]
     assert m.counters(1)["TRUNC"] == 1 and m.counters(1)["NO_TLAST"] == 1
     assert m.counters(0) == dict.fromkeys(m.counters(0), 0)
+
+
+# ------------------------------------------------------------------ aresetn
+
+# Ring bases with bits above 31 where the address width has them.
+FAR_RING = {"main": 0x12_3456_7800, "min": 0x3456_7800}
+WEIGHT = 7
+KEPT = {"RING_LOG2": 3, "RUNT_MIN": 24, "IDLE_GAP": 200, "MAX_BURST": 512,
+        "IRQ_COUNT": 3, "IRQ_TIME": 40}
+
+
+def program(m, ch, ring, stall=True, descs=((BUF, 256),)):
+    """Every RW register of ch off its reset value, descriptors posted, enabled."""
+    assert m.reg_write(ch, "RING_BASE_LO", ring & 0xFFFF_FFFF)[0] is False
+    assert m.reg_write(ch, "RING_BASE_HI", ring >> 32)[0] is False
+    for name, value in KEPT.items():
+        assert m.reg_write(ch, name, value) == (False, value)
+    for i, (addr, length, *own) in enumerate(descs):
+        m.desc_write(ch, i, addr, length, *own)
+    m.reg_write(ch, "TAIL", len(descs))
+    m.reg_write(ch, "CTRL", CTRL_ENABLE | (CTRL_STALL if stall else 0) | WEIGHT << 8)
+
+
+@pytest.mark.parametrize("cfg", ["main", "min"])
+def test_block_reset_keeps_control_domain(cfg):
+    """aresetn with the channel HALTED, counters, a stalled packet and interrupt state:
+    the core's side comes up reset, the control domain keeps all but enable and TAIL."""
+    m = FdmModel(CFGS[cfg])
+    ch = m.cfg.num_ch - 1
+    ring = FAR_RING[cfg]
+    program(m, ch, ring, descs=((BUF, 256), (BUF + 0x1000, 256, False)))
+    m.irq.write_enable(1 << ch | 1 << (16 + ch))
+    m.irq.write_time_pre(9)
+    m.packet(ch, RawPacket(payload(10), ts=1))  # below RUNT_MIN 24: runt
+    # record 0; HEAD 1 reaches the unowned slot 1 and halts
+    m.packet(ch, RawPacket(payload(100), proto=True, ts=2))
+    m.irq.head_seen(ch, 1, now=0)               # one completion pending of IRQ_COUNT 3
+    m.packet(ch, RawPacket(payload(50), ts=3))  # stall policy, halted: waits
+    m.settle(ch)
+    assert m.state(ch) == State.HALTED and m.cause(ch) == Cause.DESC_UNOWNED
+    assert m.err_index(ch) == 1 and m.head(ch) == 1 and m.pending(ch) == 1
+    assert m.counters(ch)["DROP_RUNT"] == 1 and m.counters(ch)["PROTO"] == 1
+    assert m.irq.status == 1 << (16 + ch)                    # error bit from the halt
+
+    m.block_reset()
+
+    expected = {
+        "CTRL": CTRL_STALL | WEIGHT << 8,   # enable and soft reset clear, stall and weight kept
+        "STATUS": 0,                        # DISABLED, cause NONE
+        "ERR_INDEX": 0,
+        "RING_BASE_LO": ring & 0xFFFF_FFFF,
+        "RING_BASE_HI": ring >> 32,
+        "RING_LOG2": 3,
+        "TAIL": 0,
+        "HEAD": 0,
+        "RUNT_MIN": 24,
+        "IDLE_GAP": 200,
+        "MAX_BURST": 512,
+        "IRQ_COUNT": 3,
+        "IRQ_TIME": 40,
+        "CNT_PROTO": 0,
+        "CNT_KEEP": 0,
+        "CNT_TRUNC": 0,
+        "CNT_NO_TLAST": 0,
+        "CNT_DROP_NODESC": 0,
+        "CNT_DROP_RUNT": 0,
+    }
+    for name, want in expected.items():
+        got = m.reg_read(ch, name)
+        assert got == want, f"{name} reads {got:#x} after aresetn, expected {want:#x}"
+    assert all(lo == hi == 0 for lo, hi in m.counter_bounds(ch).values())
+    assert m.state(ch) == State.DISABLED and m.uncertain(ch) == set()
+    assert m.causes(ch) == {Cause.NONE}
+    assert m.pending(ch) == 0          # the waiting packet is discarded, counting nothing
+    # global registers in the control domain kept
+    assert m.irq.enable == 1 << ch | 1 << (16 + ch)
+    assert m.irq.time_pre == 9
+    assert m.irq.status == 1 << (16 + ch)
+    coal = m.irq.chans[ch]
+    assert (coal.count, coal.time) == (3, 40)
+    assert (coal.last_head, coal.pending, coal.oldest) == (0, 0, None)  # re-baselined
+    # memory keeps what was written before
+    assert m.records(ch) == [{"index": 0, "ts": 2, "bytes": 100, "flags": Flag.PROTO}]
+    assert image_at(m, ring, 16) == rec(2, 100, Flag.PROTO)
+    assert image_at(m, BUF, 100) == payload(100)
+
+
+@pytest.mark.parametrize("before", ["RUNNING", "PAUSED", "HALTED", "DRAINING"])
+def test_block_reset_from_every_state(before):
+    """Every channel ends DISABLED with HEAD 0 whatever it was doing; ring registers are
+    writable again; the other channel keeps its own registers."""
+    m = FdmModel(CFGS["min"])
+    program(m, 0, RING, descs=((BUF, 256), (BUF + 0x1000, 256)))
+    program(m, 1, RING + 0x1000, stall=False, descs=((BUF + 0x8000, 256),))
+    m.packet(0, RawPacket(payload(40), ts=1))
+    m.settle(0)
+    if before == "PAUSED":
+        m.reg_write(0, "CTRL", CTRL_STALL | WEIGHT << 8)
+    elif before == "HALTED":
+        m.reg_write(0, "TAIL", 10)  # TAIL - HEAD = 9 > 8 entries: RING_OVERRUN
+    elif before == "DRAINING":
+        m.reg_write(0, "CTRL", CTRL_SOFT_RESET | CTRL_STALL | WEIGHT << 8)
+    assert m.state(0) == State[before]
+    assert m.reg_write(0, "RING_BASE_LO", 0x2000)[0] is True  # refused outside DISABLED
+
+    m.block_reset()
+
+    for ch, ring in ((0, RING), (1, RING + 0x1000)):
+        assert m.state(ch) == State.DISABLED and m.head(ch) == 0
+        assert m.reg_read(ch, "TAIL") == 0
+        assert m.reg_read(ch, "CTRL") & (CTRL_ENABLE | CTRL_SOFT_RESET) == 0
+        assert m.reg_read(ch, "RING_BASE_LO") == ring
+        assert m.reg_read(ch, "RUNT_MIN") == 24 and m.reg_read(ch, "MAX_BURST") == 512
+        assert m.uncertain(ch) == set() and m.cause(ch) == Cause.NONE
+    assert m.reg_read(1, "CTRL") == WEIGHT << 8   # drop policy kept as written
+    assert m.reg_write(0, "RING_BASE_LO", 0x2000) == (False, 0x2000)
+    assert m.reg_write(0, "RING_LOG2", 4) == (False, 4)
+
+
+def test_block_reset_clears_pending_soft_reset_request():
+    """A requested soft reset still draining at aresetn is gone: CTRL.soft_reset reads 0,
+    TAIL and enable are accepted, and the channel starts on the kept ring."""
+    m = FdmModel(CFGS["main"])
+    program(m, 0, RING)
+    m.reg_write(0, "CTRL", CTRL_SOFT_RESET | CTRL_STALL)
+    assert m.state(0) == State.DRAINING and m.reg_write(0, "TAIL", 1)[0] is True
+    m.block_reset()
+    assert m.reg_read(0, "CTRL") & CTRL_SOFT_RESET == 0
+    m.desc_write(0, 0, BUF + 0x2000, 256)
+    assert m.reg_write(0, "TAIL", 1) == (False, 1)
+    assert m.reg_write(0, "CTRL", CTRL_ENABLE | CTRL_STALL)[0] is False
+    assert m.state(0) == State.RUNNING
+
+
+def test_kept_registers_act_after_block_reset():
+    """Without re-programming: the next descriptor sits in the kept ring, RUNT_MIN still
+    makes runts, the stall policy still holds a packet for its descriptor."""
+    m = FdmModel(CFGS["main"])
+    ring = FAR_RING["main"]
+    program(m, 0, ring)
+    m.packet(0, RawPacket(payload(100), ts=1))
+    m.settle(0)
+    m.block_reset()
+    slot, _ = m.desc_write(0, 0, BUF + 0x2000, 256)
+    assert slot == ring                            # index 0 of the kept ring
+    m.reg_write(0, "CTRL", CTRL_ENABLE | CTRL_STALL)
+    m.packet(0, RawPacket(payload(80), ts=2))      # no descriptor posted: stall waits
+    assert m.pending(0) == 1 and m.counters(0)["DROP_NODESC"] == 0
+    m.reg_write(0, "TAIL", 1)
+    assert m.pending(0) == 0 and m.head(0) == 1
+    assert image_at(m, ring, 16) == rec(2, 80)
+    assert image_at(m, BUF + 0x2000, 80) == payload(80)
+    m.desc_write(0, 1, BUF + 0x3000, 256)
+    m.reg_write(0, "TAIL", 2)
+    m.packet(0, RawPacket(payload(23), ts=3))      # below the kept RUNT_MIN 24
+    assert m.counters(0)["DROP_RUNT"] == 1 and m.head(0) == 1
+
+
+def test_block_reset_under_traffic_leaves_inflight_uncertain():
+    """A packet not known complete at aresetn may or may not have its data and record in
+    memory; HEAD, state and cause are known: 0, DISABLED, NONE."""
+    m = setup(descs=((BUF, 256), (BUF + 0x1000, 256)))
+    m.packet(0, RawPacket(payload(40, 1), ts=1))
+    m.settle(0)
+    m.packet(0, RawPacket(payload(60, 2), ts=2))
+    m.block_reset()
+    assert [r["index"] for r in m.records(0)] == [0]
+    assert [r["index"] for r in m.maybe_records(0)] == [1]
+    assert covered(m.unknown_ranges(), RING + 16, RING + 32)
+    assert covered(m.unknown_ranges(), BUF + 0x1000, BUF + 0x1000 + 60)
+    assert image_at(m, BUF, 40) == payload(40, 1)
+    assert m.uncertain(0) == set() and m.head_bounds(0) == (0, 0)
+
+
+def test_block_reset_clears_uncertain_cause():
+    """RING_OVERRUN with HEAD not settled leaves HEAD and ERR_INDEX open; after aresetn the
+    core's state is reset, so both are known again."""
+    m = setup(descs=((BUF, 256),))
+    m.packet(0, RawPacket(payload(20), ts=1))
+    for i in range(1, 6):
+        m.desc_write(0, i, BUF + 0x1000 * i, 256)
+    m.reg_write(0, "TAIL", 6)
+    assert m.cause(0) == Cause.RING_OVERRUN and {"head", "err_index"} <= m.uncertain(0)
+    m.block_reset()
+    assert m.uncertain(0) == set() and m.causes(0) == {Cause.NONE}
+    assert m.err_index(0) == 0 and m.head(0) == 0
+
+
+def test_wb_reset_restores_register_defaults():
+    """wb_rstn, unlike aresetn, puts the control domain to its reset values; counters
+    (stream domain) are kept."""
+    m = FdmModel(CFGS["main"])
+    program(m, 0, FAR_RING["main"])
+    m.packet(0, RawPacket(payload(10), ts=1))   # runt
+    m.irq.write_enable(1)
+    m.irq.write_time_pre(9)
+    m.wb_reset()
+    expected = {"CTRL": 1 << 8, "STATUS": 0, "RING_BASE_LO": 0, "RING_BASE_HI": 0,
+                "RING_LOG2": 1, "TAIL": 0, "HEAD": 0, "RUNT_MIN": 1, "IDLE_GAP": 0,
+                "MAX_BURST": 256, "IRQ_COUNT": 0, "IRQ_TIME": 0, "CNT_DROP_RUNT": 1}
+    for name, want in expected.items():
+        assert m.reg_read(0, name) == want, f"{name} after wb_rstn"
+    assert (m.irq.enable, m.irq.time_pre, m.irq.status) == (0, 0, 0)
