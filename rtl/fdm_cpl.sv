@@ -407,11 +407,15 @@ module fdm_cpl
   // slot whatever the data bursts took meanwhile; the record's own B frees it. A handed
   // slot whose record is dropped (its channel starts draining while the record is due,
   // read or queued) is released. Several go at once when several channels start
-  // draining (wb_rstn), so the release is a count, summed here and registered.
+  // draining (wb_rstn), so the release is a count, summed here and registered. Queue
+  // drops follow the state's next value, so their count takes a register of its own
+  // first: nothing but flops feeds the sum.
   // ---------------------------------------------------------------------------
   logic                        drop0;  // queue entry 0 of a draining channel, not granted
   logic                        drop1;  // queue entry 1 of a draining channel
   logic                        drop_land;  // read of a draining channel landing
+  logic         [         1:0] drop_cnt_q;  // queue drops of the last cycle
+  logic         [SlotBits-1:0] done_rel;  // due records of channels entering DRAINING
   logic         [SlotBits-1:0] release_d;
   logic         [SlotBits-1:0] release_q;
   logic                        slot_free_q;
@@ -424,19 +428,23 @@ module fdm_cpl
 
   // done_q of a draining channel is non-zero only in its first DRAINING cycle.
   always_comb begin
-    release_d = SlotBits'(drop0) + SlotBits'(drop1) + SlotBits'(drop_land);
+    done_rel = '0;
     for (int i = 0; i < NumCh; i++) begin
-      if (draining[i]) release_d = release_d + SlotBits'(done_q[i]);
+      if (draining[i]) done_rel = done_rel + SlotBits'(done_q[i]);
     end
   end
 
+  assign release_d = done_rel + SlotBits'(drop_cnt_q);
+
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
+      drop_cnt_q  <= '0;
       release_q   <= '0;
       slot_free_q <= 1'b0;
       slot_hand_q <= 1'b0;
       glb_q       <= '0;
     end else begin
+      drop_cnt_q  <= 2'(drop0) + 2'(drop1) + 2'(drop_land);
       release_q   <= release_d;
       slot_free_q <= |(b_pop & ~pkt_ok);
       slot_hand_q <= |pkt_ok;
@@ -487,14 +495,15 @@ module fdm_cpl
 
   a_hand_count :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    hand_mirror_q + int'(slot_hand_q) == hand_pend + int'(release_q));
+    hand_mirror_q + int'(slot_hand_q) == hand_pend + int'(release_q) + int'(drop_cnt_q));
   a_hand_le_slots :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) hand_pend <= Cfg.WrSlots);
   // A release never exceeds the handed slots it returns.
   a_release_le_pend :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(release_q) <= hand_mirror_q);
   a_release_sum :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(release_d) <= hand_pend);
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    int'(done_rel) + int'(drop0) + int'(drop1) + int'(drop_land) <= hand_pend);
   a_one_pop :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) $onehot0(b_pop));
   a_rec_stable :
