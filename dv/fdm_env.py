@@ -619,3 +619,25 @@ class FdmEnv:
     def record_region(self, ch):
         base = self.ring_base[ch]
         return base, base + 16 * (1 << self.ring_log2[ch])
+
+
+# ------------------------------------------------------------------ test helpers
+
+def slot_addr(env, ch, index):
+    return env.ring_base[ch] + 16 * (index % (1 << env.ring_log2[ch]))
+
+
+def assert_no_record(env, ch, indices):
+    """Slots still hold the descriptor software wrote: no record written over it."""
+    for index in indices:
+        addr = slot_addr(env, ch, index)
+        want = bytes(env.backdoor[a] for a in range(addr, addr + 16))
+        got = env.mem.read(addr, 16)
+        assert got == want, f"ch{ch} ring index {index}: slot {got.hex()}, descriptor " \
+            f"{want.hex()} expected (no record)"
+
+
+async def status(env, ch):
+    """(state, cause) from STATUS."""
+    value = await env.ch_read(ch, "STATUS")
+    return fdm_cfg.State(value & 7), fdm_cfg.Cause((value >> 8) & 0xF)

@@ -5,7 +5,8 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer, with_timeout
 
 from fdm_cfg import CTRL_ENABLE, CTRL_STALL, CTRL_WEIGHT_LSB, DEF_WEIGHT, Cause, Flag, State
-from fdm_env import RING_REGION, RING_STRIDE, FdmEnv, test_seed
+from fdm_env import (RING_REGION, RING_STRIDE, FdmEnv, assert_no_record, slot_addr, status,
+                     test_seed)
 
 MAX_CYCLES = 150_000     # a hang fails well inside the time budget
 FETCH_NS = 3000          # posted descriptors reach the prefetch slots well within this
@@ -20,25 +21,6 @@ def inject(env, lo, hi, resp):
     """The same write error on the memory and in the model."""
     env.model.error_range(lo, hi, resp)
     env.mem.error_range(lo, hi, resp)
-
-
-def slot_addr(env, ch, index):
-    return env.ring_base[ch] + 16 * (index % (1 << env.ring_log2[ch]))
-
-
-def assert_no_record(env, ch, indices):
-    """Slots still hold the descriptor software wrote: no record written over it."""
-    for index in indices:
-        addr = slot_addr(env, ch, index)
-        want = bytes(env.backdoor[a] for a in range(addr, addr + 16))
-        got = env.mem.read(addr, 16)
-        assert got == want, f"ch{ch} ring index {index}: slot {got.hex()}, descriptor " \
-            f"{want.hex()} expected (no record)"
-
-
-async def status(env, ch):
-    value = await env.ch_read(ch, "STATUS")
-    return State(value & 7), Cause((value >> 8) & 0xF)
 
 
 async def send_all(env, ch, packets, timeout_ns=150_000):

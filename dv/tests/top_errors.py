@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import Timer, with_timeout
 
 from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, REG_GLB_ERR, Cause, State
-from fdm_env import FdmEnv, cfg_from_env, test_seed
+from fdm_env import FdmEnv, assert_no_record, cfg_from_env, slot_addr, status, test_seed
 
 MAX_CYCLES = 150_000   # a hang fails in well under the module's time budget
 SETTLE_NS = 1000       # control snapshots reach the stream side well within this
@@ -20,25 +20,6 @@ def inject(env, lo, hi, resp, kind="write", rlast_mode="missing"):
         env.mem.corrupt_rlast(lo, hi, rlast_mode)
     else:
         env.mem.error_range(lo, hi, resp, kind)
-
-
-def slot_addr(env, ch, index):
-    return env.ring_base[ch] + 16 * (index % (1 << env.ring_log2[ch]))
-
-
-def assert_no_record(env, ch, indices):
-    """Slots still hold the descriptor software wrote: no record written over it."""
-    for index in indices:
-        addr = slot_addr(env, ch, index)
-        want = bytes(env.backdoor[a] for a in range(addr, addr + 16))
-        got = env.mem.read(addr, 16)
-        assert got == want, f"ch{ch} ring index {index}: slot {got.hex()}, descriptor " \
-            f"{want.hex()} expected (no record)"
-
-
-async def status(env, ch):
-    value = await env.ch_read(ch, "STATUS")
-    return State(value & 7), Cause((value >> 8) & 0xF)
 
 
 async def wait_state(env, ch, state, timeout_ns=100_000):
