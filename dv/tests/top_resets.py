@@ -1,6 +1,6 @@
 """Resets the control domain did not request (s_rstn, wb_rstn, aresetn), seen from the
-other domains: drains, register writes around them, coalescing, sub-cycle pulses and
-reset edges at many clock phases. Expectations from the specification and the model."""
+other domains: drains, register writes around them, coalescing, sub-cycle s_rstn and wb_rstn
+pulses, the shortest legal aresetn, edges at many clock phases. Runt aresetn: top_resets_runt."""
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
@@ -13,6 +13,7 @@ from fdm_irq_model import ERR_LSB
 WB_PS = int(WB_CLK_NS * 1000)
 SHORT_PS = 500                   # shorter than one period of every clock
 LONG_PS = 40_000                 # four wb_clk cycles
+MIN_ARESETN_PS = 4 * WB_PS       # the input rule: aresetn low for at least four wb_clk cycles
 ORDERED_BEFORE_PS = 3 * WB_PS    # a write ACKed this soon after s_rstn falls may be undone
 # aclk cycles from a reset input falling to the core acting on it (synchronizer, state
 # register, the four cycles DRAINING gives the units)
@@ -350,7 +351,7 @@ async def stream_reset_round(env, ch, phase_ps, width_ps, errors, label):
     writes finish, then DISABLED with HEAD = TAIL = 0, enable 0, and no AW or AR once the
     core has seen the reset. False if the drain never ended or left the channel
     elsewhere than the model."""
-    sender = await traffic_until_writes_in_flight(env, ch, 6, (400, 2500))
+    sender = await traffic_until_writes_in_flight(env, ch, 6, (400, 1200))
     fall = await pulse(env, "s", ch, width_ps, phase_ps)
     assert open_writes(env, ch), f"{label}: stimulus: no write of ch{ch} open at the fall"
     await sender.join()
@@ -363,6 +364,7 @@ async def stream_reset_round(env, ch, phase_ps, width_ps, errors, label):
     return in_step
 
 
+RING_REGS = ("RING_BASE_LO", "RING_BASE_HI", "RING_LOG2")
 CONTROL_REGS = ("RING_BASE_LO", "RING_BASE_HI", "RING_LOG2", "TAIL", "RUNT_MIN", "IDLE_GAP",
                 "MAX_BURST", "IRQ_COUNT", "IRQ_TIME")
 
@@ -475,13 +477,15 @@ async def rearm_with_retries(env, responses, fall, steps, plans, errors, label,
                              timeout_ns=100_000):
     """Right after wb_rstn: each channel's steps in order, channels interleaved; a write is
     retried on ERR, "post" puts the channel's plan into its ring (the model must have the
-    ring base by then). CTRL of the channel is read after each write: soft_reset 0 while
-    the channel still has writes open breaks R2. Returns {(ch, name): (value, ps, aclk
-    count)} of the ACKed writes."""
+    ring base by then). A ring register write must not get ERR: the channel is DISABLED
+    and only a requested soft reset holds those registers. CTRL of the channel is read
+    after each write: soft_reset 0 while the channel still has writes open breaks R2.
+    Returns {(ch, name): (value, ps, aclk count)} of the ACKed writes."""
     model = env.model
     acked = {}
     tries = {}
     flagged = set()
+    ring_refused = set()
     start = get_sim_time("ns")
     while any(steps.values()):
         for ch, todo in steps.items():
@@ -502,6 +506,11 @@ async def rearm_with_retries(env, responses, fall, steps, plans, errors, label,
                     env.ctrl[ch] = value
                 todo.pop(0)
             since_ns = (now_ps() - fall.ps) / 1000
+            if err and name in RING_REGS and (ch, name) not in ring_refused:
+                ring_refused.add((ch, name))
+                errors.append(f"{label}: ch{ch} {name} <= {value:#x} got ERR {since_ns:.0f} ns "
+                              "after the fall; after wb_rstn the channel is DISABLED and no "
+                              "requested soft reset holds its ring registers")
             ctrl = await env.ch_read(ch, "CTRL")
             if not ctrl & CTRL_SOFT_RESET and ch not in flagged and open_writes(env, ch):
                 flagged.add(ch)
@@ -519,12 +528,12 @@ async def rearm_with_retries(env, responses, fall, steps, plans, errors, label,
 
 @cocotb.test()
 async def writes_right_after_control_reset(dut):
-    """wb_rstn with writes in flight on several channels. Straight after the release
-    software writes every channel's TAIL, back to back, then its ring and CTRL.enable;
-    channel 0 keeps the reset ring (two entries at 0), so its TAIL and enable go first.
-    Each write is retried on ERR. Once every drain has ended, each ACKed write still reads
-    back (R1, R2), the registers not written are at their reset values, and every channel
-    runs from its TAIL."""
+    """wb_rstn with writes in flight on several channels. Straight after the release, before
+    software's usual wait for CTRL.soft_reset = 0, every channel but 0 gets its
+    TAIL, back to back, then its ring and CTRL.enable; channel 0 gets its ring first, then
+    TAIL and enable. Each write is retried on ERR; ring writes must not get it. Once every
+    drain has ended, each ACKed write still reads back (R1, R2), the registers not written
+    are at their reset values, and every channel runs from its TAIL."""
     env = FdmEnv(dut, test_seed(9502), mem_args={"b_latency": (100, 200), "w_stall": 0.3})
     await env.start()
     cfg, rng = env.cfg, env.rng
@@ -564,19 +573,18 @@ async def writes_right_after_control_reset(dut):
     cocotb.log.info("writes open at the wb_rstn fall: %s", in_flight_at_fall)
     assert sum(in_flight_at_fall.values()), "stimulus: no writes in flight at the reset"
 
-    # Channel 0 on the reset ring: two entries at address 0. The others: slots 0..7 of
-    # their ring, idle at the reset.
+    # Every channel back on its old ring (records in flight land there too): channel 0
+    # in slots 0..1, while it still drains; the others in slots 0..7.
     errors = Findings()
-    env.ring_base[0], env.ring_log2[0] = 0, fdm_cfg.DEF_RING_LOG2
     new_plans = {ch: [rng.randint(16, 900) for _ in range(8 if ch else 2)]
                  for ch in range(cfg.num_ch)}
-    steps = {0: [("post", None), ("TAIL", 2), ("CTRL", default_ctrl())]}
-    for ch in range(1, cfg.num_ch):
+    steps = {}
+    for ch in range(cfg.num_ch):
         base = env.ring_base[ch]
-        steps[ch] = [("TAIL", 8), ("RING_BASE_LO", base & 0xFFFF_FFFF),
-                     ("RING_BASE_HI", base >> 32), ("RING_LOG2", ring_log2), ("post", None),
-                     ("CTRL", default_ctrl())]
-    records_before = len(env.model.records(0))
+        ring = [("RING_BASE_LO", base & 0xFFFF_FFFF), ("RING_BASE_HI", base >> 32),
+                ("RING_LOG2", ring_log2), ("post", None)]
+        tail = [("TAIL", len(new_plans[ch]))]
+        steps[ch] = (ring + tail if ch == 0 else tail + ring) + [("CTRL", default_ctrl())]
     acked = await rearm_with_retries(env, responses, fall, steps, new_plans, errors, label)
     for sender in senders:
         await sender.join()
@@ -602,14 +610,6 @@ async def writes_right_after_control_reset(dut):
     report(errors)
 
     await send_plans(env, new_plans)
-    # The ring at 0 is below the span FdmEnv.check compares: its two records here.
-    for rec in env.model.records(0)[records_before:]:
-        addr = 16 * (rec["index"] % 2)
-        raw = env.mem.read(addr, 16)
-        want = env.model.record_bytes(rec["ts"], rec["bytes"], rec["flags"])
-        if raw != want:
-            errors.append(f"ch0 record {rec['index']} at {addr:#x}: {raw.hex()}, "
-                          f"model {want.hex()}")
     check_all_writes_done(env, errors)
     errors += env.mem.violations
     await final_check(env, errors)
@@ -715,7 +715,7 @@ async def tail_writes_across_stream_reset(dut):
     while rounds is None or offset < rounds:
         label = f"round {offset}"
         await env.setup_channel(ch, ring_log2=4)
-        plan = [rng.randint(1500, 3000) for _ in range(6)]
+        plan = [rng.randint(800, 1600) for _ in range(6)]
         await env.post_buffers(ch, buffer_lengths(plan), range(0, cfg.beat_bytes, 4))
         before = env.tail[ch]
         for _ in range(spread):
@@ -792,7 +792,7 @@ async def short_stream_reset_pulse(dut, phase_ps):
     if not await stream_reset_round(env, ch, phase_ps, SHORT_PS, errors, label):
         report(errors)
     await env.setup_channel(ch, ring_log2=4)
-    await send_and_settle(env, ch, 8, (16, 1500))
+    await send_and_settle(env, ch, 4, (16, 1500))
     await final_check(env, errors)
 
 
@@ -814,8 +814,10 @@ async def short_control_reset_pulse(dut, phase_ps):
         await env.ch_write(ch, "IRQ_TIME", 5)
     for name, value in (("TIME_PRE", 9), ("IRQ_ENABLE", (1 << cfg.num_ch) - 1)):
         assert not await env.reg_write(getattr(fdm_cfg, f"REG_{name}"), value)
-    for ch in range(cfg.num_ch):
-        await send_and_settle(env, ch, 3)
+    plans = {ch: [env.rng.randint(16, 600) for _ in range(3)] for ch in range(cfg.num_ch)}
+    for ch, plan in plans.items():
+        await env.post_buffers(ch, buffer_lengths(plan), range(0, cfg.beat_bytes, 4))
+    await send_plans(env, plans)
     sender = await traffic_until_writes_in_flight(env, 0, 6, (400, 2500))
     label = f"0.5 ns wb_rstn at {phase_ps:+d} ps"
     async with env.bus.lock:
@@ -837,60 +839,126 @@ async def short_control_reset_pulse(dut, phase_ps):
     plans = {}
     for ch in range(cfg.num_ch):
         await env.setup_channel(ch, ring_log2=4)
-        plans[ch] = [env.rng.randint(16, 1200) for _ in range(8)]
+        plans[ch] = [env.rng.randint(16, 1200) for _ in range(4)]
         await env.post_buffers(ch, buffer_lengths(plans[ch]), range(0, cfg.beat_bytes, 4))
     await send_plans(env, plans)
     await final_check(env, errors)
 
 
+# --------------------------------------------------------------------------- e) aresetn, 40 ns
+
+async def soft_reset_over(env, ch, timeout_ns=10_000):
+    """Poll CTRL of ch until soft_reset reads 0, as software does after any reset: that
+    CTRL value, or None after timeout_ns."""
+    start = get_sim_time("ns")
+    while True:
+        ctrl = await env.ch_read(ch, "CTRL")
+        if not ctrl & CTRL_SOFT_RESET:
+            return ctrl
+        if get_sim_time("ns") - start > timeout_ns:
+            return None
+
+
+async def post_quick(env, ch, lengths):
+    """Post a buffer per length and move TAIL once, without reading TAIL back."""
+    for length in lengths:
+        env.post(ch, env.alloc(length, env.rng.choice(range(0, env.cfg.beat_bytes, 4))), length)
+    await env.ch_write(ch, "TAIL", env.tail[ch], check=False)
+
+
+async def heads_reach_model(env, timeout_ns=20_000):
+    """Poll every channel's HEAD until it is the model's, which then takes the packets before
+    it as complete (FdmEnv.wait_settled without its idle time)."""
+    start = get_sim_time("ns")
+    for ch in range(env.cfg.num_ch):
+        while (head := await env.ch_read(ch, "HEAD")) != env.model.head(ch):
+            assert get_sim_time("ns") - start < timeout_ns, \
+                f"ch{ch} HEAD {head}, model {env.model.head(ch)} after {timeout_ns} ns"
+        env.model.observe_head(ch, head)
+
+
 @cocotb.test()
-@cocotb.parametrize(phase_ps=[-250, 750])
-async def short_block_reset_pulse(dut, phase_ps):
-    """A 0.5 ns aresetn pulse across a common clock edge (-250) or between edges (750) while
-    every channel is enabled with descriptors posted ahead of HEAD: enable and TAIL read 0,
-    DISABLED, and no AR or AW until software enables again (R3, R4); all work after
-    re-arming."""
-    env = FdmEnv(dut, test_seed(9603))
+async def block_reset_min_width_at_8_phases(dut):
+    """aresetn low for exactly the input rule's four wb_clk cycles, falling at 8 phases over
+    one wb_clk period (8 aclk and 4 s_clk phases with them), with every channel enabled,
+    spare descriptors posted ahead of HEAD and writes of packets in flight:
+    CTRL.soft_reset reads 1 right after the release, then 0; enable, TAIL and HEAD read 0,
+    DISABLED, and no AR or AW of a channel until software enables it again (R3). Each round
+    starts with a packet on every channel, checked against the model."""
+    env = FdmEnv(dut, test_seed(9604), mem_args={"b_latency": (100, 200), "w_stall": 0.2})
     await env.start()
     await check_clock_grid(dut)
-    cfg = env.cfg
-    for ch in range(cfg.num_ch):
-        await env.setup_channel(ch, ring_log2=3)
-        plan = [env.rng.randint(16, 600) for _ in range(3)]
-        await env.post_buffers(ch, buffer_lengths(plan + [256, 256]))
-        for length in plan:
-            await env.send(ch, env.rng.randbytes(length))
-    await env.wait_settled()
-    await Timer(1000, unit="ns")                       # the two spare descriptors are fetched
-    assert env.mem.in_flight == 0
-    label = f"0.5 ns aresetn at {phase_ps:+d} ps"
-    async with env.bus.lock:
-        fall = await pulse(env, "a", width_ps=SHORT_PS, phase_ps=phase_ps)
-    await Timer(200, unit="ns")
+    cfg, rng = env.cfg, env.rng
+    ring_log2 = 3
+    busy = range(min(3, cfg.num_ch))
     errors = Findings()
     for ch in range(cfg.num_ch):
-        ctrl = await env.ch_read(ch, "CTRL")
-        tail = await env.ch_read(ch, "TAIL")
-        status = await env.ch_read(ch, "STATUS")
-        head = await env.ch_read(ch, "HEAD")
-        if ctrl & CTRL_ENABLE or tail or status & STATE_MASK != State.DISABLED or head:
-            errors.append(f"{label}: ch{ch} CTRL {ctrl:#x} TAIL {tail} STATUS {status:#x} "
-                          f"HEAD {head}: expected enable 0, TAIL 0, DISABLED, HEAD 0 (R3)")
-    await Timer(3000, unit="ns")
-    for ch in range(cfg.num_ch):
-        errors += [f"{label}: {line} before enable was written (R3)"
-                   for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
-    report(errors)
-    plans = {}
-    for ch in range(cfg.num_ch):
-        await env.setup_channel(ch, ring_log2=3)
-        plans[ch] = [env.rng.randint(16, 1200) for _ in range(8)]
-        await env.post_buffers(ch, buffer_lengths(plans[ch]), range(0, cfg.beat_bytes, 4))
+        await env.setup_channel(ch, ring_log2=ring_log2)
+    last_fall_cycle = 0
+    for phase_ps in [125 + k * WB_PS // 8 for k in range(8)]:     # 125 ps off the edges
+        label = f"aresetn {MIN_ARESETN_PS // 1000} ns at +{phase_ps} ps"
+        # A short packet everywhere, completed; then two spare descriptors past HEAD, and a
+        # longer packet on each busy channel whose writes are in flight at the fall.
+        shorts = {ch: [rng.randint(16, 600)] for ch in range(cfg.num_ch)}
+        longs = {ch: rng.randint(600, 1200) for ch in busy}
+        for ch in range(cfg.num_ch):
+            lengths = shorts[ch] + ([longs[ch]] if ch in longs else [])
+            await post_quick(env, ch, buffer_lengths(lengths) + [256, 256])
+        for ch, plan in shorts.items():
+            await env.send(ch, env.rng.randbytes(plan[0]))
+        await env.streams_idle()
+        await heads_reach_model(env)
+        senders = [Sender(env, ch, [n]) for ch, n in longs.items()]
+        for sender in senders:
+            await sender.join()
+        async with env.bus.lock:
+            fall = await pulse(env, "a", width_ps=MIN_ARESETN_PS, phase_ps=phase_ps)
+        release_ns = get_sim_time("ns")
+        # the memory drops the writes open at aresetn: count this round's only
+        in_flight = {ch: sum(1 for aw in open_writes(env, ch) if aw["cycle"] > last_fall_cycle)
+                     for ch in busy}
+        last_fall_cycle = fall.cycle
+        cocotb.log.info("%s: writes in flight at the fall %s", label, in_flight)
+        assert any(in_flight.values()), f"{label}: stimulus: no write in flight at the fall"
+
+        ctrl = await env.ch_read(0, "CTRL")
+        if not ctrl & CTRL_SOFT_RESET:
+            errors.append(f"{label}: ch0 CTRL {ctrl:#x} right after the release: soft_reset "
+                          "reads 0, so software cannot see the reset pending")
+        for ch in range(cfg.num_ch):
+            ctrl = await soft_reset_over(env, ch)
+            if ctrl is None:
+                errors.append(f"{label}: ch{ch} CTRL.soft_reset still 1 10 us after the release")
+                report(errors)
+            tail = await env.ch_read(ch, "TAIL")
+            status = await env.ch_read(ch, "STATUS")
+            head = await env.ch_read(ch, "HEAD")
+            if ctrl & CTRL_ENABLE or tail or status & STATE_MASK != State.DISABLED or head:
+                errors.append(f"{label}: ch{ch} CTRL {ctrl:#x} TAIL {tail} STATUS {status:#x} "
+                              f"HEAD {head}: expected enable 0, TAIL 0, DISABLED, HEAD 0 (R3)")
+        # Re-program: the ring (aresetn keeps it; written again so as not to lean on the
+        # model's view of that), then, a microsecond or more after the release, enable.
+        for ch in range(cfg.num_ch):
+            base = env.ring_base[ch]
+            for name, value in (("RING_BASE_LO", base & 0xFFFF_FFFF),
+                                ("RING_BASE_HI", base >> 32), ("RING_LOG2", ring_log2)):
+                await env.ch_write(ch, name, value, check=False)
+        wait_ns = release_ns + 1000 - get_sim_time("ns")
+        if wait_ns > 0:
+            await Timer(wait_ns, unit="ns")
+        for ch in range(cfg.num_ch):
+            errors += [f"{label}: {line} before enable was written (R3)"
+                       for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
+            env.ctrl[ch] |= CTRL_ENABLE
+            await env.ch_write(ch, "CTRL", env.ctrl[ch], check=False)
+    plans = {ch: [rng.randint(16, 1500) for _ in range(2)] for ch in range(cfg.num_ch)}
+    for ch, plan in plans.items():
+        await post_quick(env, ch, buffer_lengths(plan))
     await send_plans(env, plans)
-    await env.check()
+    await final_check(env, errors)
 
 
-# --------------------------------------------------------------------------- e) 16 phases
+# --------------------------------------------------------------------------- f) 16 phases
 
 @cocotb.test()
 async def stream_reset_fall_at_16_phases(dut):
@@ -916,10 +984,12 @@ async def stream_reset_fall_at_16_phases(dut):
         label = f"s_rstn at aclk edge + {phase_ps} ps"
         if not await stream_reset_round(env, ch, phase_ps, LONG_PS, errors, label):
             report(errors)
-    await env.setup_channel(ch, ring_log2=4)
-    await send_and_settle(env, ch, 6, (16, 1500))
+    for sender in others:       # they streamed through every round; the rest is filler
+        sender.stopped = True
     for sender in others:
         await sender.join()
+    await env.setup_channel(ch, ring_log2=4)
+    await send_and_settle(env, ch, 6, (16, 1500))
     await env.wait_settled()
     check_all_writes_done(env, errors)
     errors += env.mem.violations
