@@ -81,8 +81,8 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 | bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 163 / 128 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 118 passed, 1 skipped (a robot-min-only module); whole run | 12 min 41 s | | aim 10 min | `.ci/run` |
-| cells / area / fakeregfile_128x64 macros | 179,947 / 36,713 um^2 / 38 | not run | - | `make synth` |
-| worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.771 / +3.039 / +6.063 / +0.803 ns | not run | >= 0 | `make synth` |
+| cells / area / fakeregfile_128x64 macros | 178,192 / 36,565 um^2 / 38 | not run | - | `make synth` |
+| worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.757 / +3.019 / +6.087 / +0.773 ns | not run | >= 0 | `make synth` |
 
 The benchmark lines are printed as `BENCH ...` and the synthesis summary as `SYNTH ...`;
 a benchmark that misses its target fails.
@@ -92,7 +92,7 @@ a benchmark that misses its target fails.
 One line each: what, and why it stands.
 
 - Timing is met before placement only: `make synth` times the synthesized netlist with
-  ideal clocks and no wire load (aclk +0.771 ns at 20 logic levels); placement,
+  ideal clocks and no wire load (aclk +0.757 ns at 21 logic levels); placement,
   routing, hold, the fast corner and recovery/removal were not run, robot-min was not
   synthesized, and the fakeregfile macro library has one (typical) corner only.
 - CI takes 12 min 41 s on two cores against its ten-minute aim; most of it is the
