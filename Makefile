@@ -1,5 +1,6 @@
 # Fafnir-DMA: lint, test and elaboration checks of both shipped configurations.
 PYTHON   ?= .venv/bin/python
+TEST_JOBS ?= 2
 TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
@@ -24,9 +25,11 @@ lint-slang:
 	done
 
 # The venv's bin goes first on PATH: Verilator's build scripts call python3, which must
-# be the interpreter cocotb was installed for.
+# be the interpreter cocotb was installed for. TEST_JOBS pytest-xdist workers (0: none);
+# --maxschedchunk 1 hands out the long simulation items one at a time.
 test:
-	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA dv/tests
+	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA \
+	  -n $(TEST_JOBS) --dist load --maxschedchunk 1 dv/tests
 
 elab:
 	@mkdir -p $(BUILD)

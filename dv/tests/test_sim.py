@@ -1,12 +1,14 @@
 """Builds fdm_tb with Verilator once per configuration and runs each top-level cocotb module
 as one pytest item per (configuration, module). FDM_CFGS selects configurations."""
+import fcntl
 import os
 import re
 import sys
+import uuid
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator
 
 ROOT = Path(__file__).resolve().parents[2]
 DV = ROOT / "dv"
@@ -29,7 +31,47 @@ MODULES = discover_modules()
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]
 
+OPT_FAST = "-O1"  # model code: Verilator's -Os compiles it 3x slower and runs it slower
+BUILD_JOBS = len(os.sched_getaffinity(0))  # make -j; cocotb's own count ignores taskset
+RUN_ID = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex  # one per pytest run
+
 _built = {}
+
+
+class TbVerilator(Verilator):
+    """cocotb's Verilator runner with VPI access to the testbench top's own signals only. The
+    tests reach nothing deeper, and cocotb's --public-flat-rw on every signal keeps Verilator
+    from optimizing the model (it ran 1.6x slower)."""
+
+    def _build_command(self):
+        verilate, make = super()._build_command()
+        public = Path(self.build_dir) / "tb_public.vlt"
+        text = f'`verilator_config\npublic_flat_rw -module "{self.hdl_toplevel}" -var "*"\n'
+        if not public.is_file() or public.read_text() != text:
+            public.write_text(text)  # unchanged file keeps Verilator's up-to-date check
+        verilate[verilate.index("--public-flat-rw")] = str(public)
+        make[make.index("-j") + 1] = str(BUILD_JOBS)
+        make.append(f"OPT_FAST={OPT_FAST}")
+        return [verilate, make]
+
+
+def build_model(build_dir, **build_args):
+    """Build a testbench into build_dir once per pytest run. pytest-xdist workers lock the
+    folder, and one that finds it built in this run takes the model as it is."""
+    if build_dir not in _built:
+        _built[build_dir] = None
+        runner = TbVerilator()
+        build_dir.mkdir(parents=True, exist_ok=True)
+        stamp = build_dir / "built_in_run"
+        with open(build_dir / "build.lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            if not stamp.is_file() or stamp.read_text() != RUN_ID:
+                stamp.unlink(missing_ok=True)
+                runner.build(build_dir=build_dir, **build_args)
+                stamp.write_text(RUN_ID)
+        _built[build_dir] = runner
+    assert _built[build_dir] is not None, f"build of {build_dir.name} failed earlier in this run"
+    return _built[build_dir]
 
 
 def cfgs():
@@ -51,22 +93,16 @@ def file_list():
 
 
 def build(cfg):
-    if cfg not in _built:
-        _built[cfg] = None
-        sources, includes = file_list()
-        runner = get_runner("verilator")
-        runner.build(
-            sources=sources + [DV / "tb" / "fdm_tb.sv"],
-            includes=includes,
-            hdl_toplevel="fdm_tb",
-            defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},
-            build_args=BUILD_ARGS,
-            build_dir=ROOT / "build" / f"sim_{cfg}",
-            timescale=("1ns", "1ps"),
-        )
-        _built[cfg] = runner
-    assert _built[cfg] is not None, f"build of {cfg} failed earlier in this session"
-    return _built[cfg]
+    sources, includes = file_list()
+    return build_model(
+        ROOT / "build" / f"sim_{cfg}",
+        sources=sources + [DV / "tb" / "fdm_tb.sv"],
+        includes=includes,
+        hdl_toplevel="fdm_tb",
+        defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},
+        build_args=BUILD_ARGS,
+        timescale=("1ns", "1ps"),
+    )
 
 
 CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES]
@@ -87,6 +123,8 @@ def run_module(runner, cfg, module, top, build_dir):
     runner.test(
         test_module=module,
         hdl_toplevel=top,
+        hdl_toplevel_lang="verilog",  # the runner knows it only after its own build()
+        build_dir=build_dir,
         test_dir=build_dir / module,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
         extra_env={"FDM_CFG": cfg},

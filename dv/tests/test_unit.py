@@ -2,10 +2,9 @@
 configuration and runs each unit_*.py cocotb module as one pytest item per (configuration,
 module). FDM_CFGS selects configurations."""
 import pytest
-from cocotb_tools.runner import get_runner
 
-from test_sim import (BUILD_ARGS, DV, ROOT, discover_modules, file_list, run_module,
-                      skip_unless_selected)
+from test_sim import (BUILD_ARGS, DV, ROOT, build_model, discover_modules, file_list,
+                      run_module, skip_unless_selected)
 
 UNIT_TOPS = {"unit_pkt": "fdm_pkt_tb"}  # module -> testbench top
 # RTL each unit testbench compiles, taken in rtl/fdm.f order, so it builds apart from the other units
@@ -14,28 +13,23 @@ UNIT_RTL = {"fdm_pkt_tb": {"fdm_pkg", "fdm_sync", "fdm_rst_sync", "fdm_hs_sync",
 
 
 MODULES = discover_modules("unit_")
-_built = {}
+
+
+def build_dir(cfg, top):
+    return ROOT / "build" / f"unit_{cfg}" / top
 
 
 def build(cfg, top):
-    key = (cfg, top)
-    if key not in _built:
-        _built[key] = None
-        sources, includes = file_list()
-        sources = [src for src in sources if src.stem in UNIT_RTL[top]]
-        runner = get_runner("verilator")
-        runner.build(
-            sources=sources + [DV / "tb" / f"{top}.sv"],
-            includes=includes,
-            hdl_toplevel=top,
-            defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},
-            build_args=BUILD_ARGS,
-            build_dir=ROOT / "build" / f"unit_{cfg}",
-            timescale=("1ns", "1ps"),
-        )
-        _built[key] = runner
-    assert _built[key] is not None, f"build of {top} for {cfg} failed earlier in this session"
-    return _built[key]
+    sources, includes = file_list()
+    return build_model(
+        build_dir(cfg, top),
+        sources=[src for src in sources if src.stem in UNIT_RTL[top]] + [DV / "tb" / f"{top}.sv"],
+        includes=includes,
+        hdl_toplevel=top,
+        defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},
+        build_args=BUILD_ARGS,
+        timescale=("1ns", "1ps"),
+    )
 
 
 CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES]
@@ -45,4 +39,4 @@ CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES]
 def test_unit(cfg, module):
     skip_unless_selected(cfg, module, MODULES)
     top = UNIT_TOPS[module]
-    run_module(build(cfg, top), cfg, module, top, ROOT / "build" / f"unit_{cfg}")
+    run_module(build(cfg, top), cfg, module, top, build_dir(cfg, top))
