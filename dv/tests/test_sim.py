@@ -70,7 +70,8 @@ def build_model(build_dir, **build_args):
                 runner.build(build_dir=build_dir, **build_args)
                 stamp.write_text(RUN_ID)
         _built[build_dir] = runner
-    assert _built[build_dir] is not None, f"build of {build_dir.name} failed earlier in this run"
+    folder = build_dir.relative_to(ROOT)
+    assert _built[build_dir] is not None, f"build in {folder} failed earlier in this run"
     return _built[build_dir]
 
 
