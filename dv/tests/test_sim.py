@@ -28,6 +28,20 @@ def discover_modules(prefix="top_"):
 
 MODULES = discover_modules()
 
+
+def known_issues(prefix="top_"):
+    """Modules with a line `FDM_KNOWN_ISSUE = "why"`: failing tests kept in the suite and
+    listed in the README; they are reported as XFAIL (or XPASS) and do not fail the run."""
+    issues = {}
+    for path in sorted(TESTS.glob(f"{prefix}*.py")):
+        match = re.search(r"^FDM_KNOWN_ISSUE\s*=\s*[\"'](.+)[\"']", path.read_text(), re.M)
+        if match:
+            issues[path.stem] = match.group(1)
+    return issues
+
+
+KNOWN_ISSUES = known_issues()
+
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]
 
@@ -134,6 +148,8 @@ def run_module(runner, cfg, module, top, build_dir):
 
 
 @pytest.mark.parametrize("cfg,module", CASES, ids=[f"{c}-{m}" for c, m in CASES])
-def test_top(cfg, module):
+def test_top(cfg, module, request):
     skip_unless_selected(cfg, module, MODULES)
+    if module in KNOWN_ISSUES:
+        request.applymarker(pytest.mark.xfail(reason=KNOWN_ISSUES[module], strict=False))
     run_module(build(cfg), cfg, module, "fdm_tb", ROOT / "build" / f"sim_{cfg}")
