@@ -636,6 +636,20 @@ lists tests; it records no results.
      - ``top_arb::w_back_to_back``
    * - B or R on an ID with nothing outstanding: GLB_ERR only; R beats of two IDs interleaved
      - ``top_glb::stray_b_response``, ``stray_r_response``, ``r_interleaved_beats``
+   * - ``aresetn`` mid-packet, both policies, remainder held past re-arm (R22)
+     - ``top_cases::block_reset_mid_packet_drop``, ``_stall``, ``block_reset_remainder_after_rearm_drop``, ``_stall``
+   * - record of a good packet beside the next packet's DECERR, Bs one cycle apart (R23)
+     - ``top_cases::good_record_beside_next_decerr``
+   * - record latency with every data slot on a last burst (R24)
+     - ``top_cases::record_latency_all_slots_taken``, ``record_latency_slot_pressure_random``
+   * - RUNT_MIN above the buffer length (R25)
+     - ``top_cases::runt_min_above_buffer_length``, ``runt_min_above_buffer_length_127``
+   * - resets the control domain did not request: pending, no write undone, coalescer (R20)
+     - ``top_resets::stream_reset_at_head_20_tail_24``, ``writes_right_after_control_reset``, ``tail_writes_across_stream_reset``
+   * - short ``s_rstn`` and ``wb_rstn`` pulses; ``s_rstn`` at 16 phases; ``aresetn`` at its minimum width at 8 phases (R21, R26, R28)
+     - ``top_resets::short_stream_reset_pulse``, ``short_control_reset_pulse``, ``stream_reset_fall_at_16_phases``, ``block_reset_min_width_at_8_phases``
+   * - ``aresetn`` below the input rule (known issue)
+     - ``top_resets_runt::short_block_reset_pulse``
 
 Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
 
