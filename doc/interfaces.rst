@@ -28,16 +28,20 @@ s_blk_rst_n[i] s_clk[i]    block reset in stream domain i: FIFO write half,
                            token/status FIFO ends, snapshot ends, counters
 s_frm_rst_n[i] s_clk[i]    ``s_rstn[i]``: monitor, skid, packer framing only
 wb_up          aclk        0 while ``wb_rstn`` is low: soft reset of every channel
-s_up[i]        aclk        0 while ``s_rstn[i]`` is low: soft reset of channel i
+s_up[i]        aclk        0 while the framing reset of stream i is on: soft reset
+                           of channel i
 core_up        wb_clk      0 while ``aresetn`` is low: clear enables, resend
 s_up_wb[i]     wb_clk      0 while ``s_rstn[i]`` is low: channel i's status is
                            not fresh (soft reset reads pending)
 ============== =========== ====================================================
 
-The four levels are an ``fdm_rst_sync`` of the raw pin clocked by the receiving
-domain, then an ``fdm_sync`` in that domain: both edges are synchronous, and a
-pulse of any length gives a low level of at least one receiving cycle (low
-within two cycles of the pin falling, high three to four cycles after it rises).
+The four levels are ``fdm_rst_level``: an ``fdm_rst_sync`` clocked by the receiving
+domain, then an ``fdm_sync`` there, so both edges are synchronous and a pulse of any
+length gives a low level of at least one receiving cycle (low within two cycles of
+its source falling, high three to four cycles after it rises). The source is the
+other domain's synchronized reset (``w_rst_n``, ``a_rst_n``, ``s_frm_rst_n[i]``),
+except ``s_up_wb[i]``, which takes the ``s_rstn[i]`` pin. ``s_blk_rst_n[i]`` (from
+``a_rst_n``) and ``s_frm_rst_n[i]`` assert and de-assert on an ``s_clk[i]`` edge.
 
 Ingress to packet FIFO (stream domain, per channel)
 ---------------------------------------------------
@@ -200,13 +204,15 @@ way; ``cnt[i]`` (``fdm_cnt_t``) crosses from stream domain i. Values in
 ``ctl`` are already saturated (``max_beats`` in beats, 1..limit/B).
 
 ``ctl[i].valid`` is 1 in every snapshot the control domain sends. In the core it
-reads 0, with enable = 1, in the reset value and until the third transfer after
-the core reset (the first two may have been captured before the control domain
-saw it): a channel starts only once a valid snapshot has shown enable = 0.
-``enable`` is sent as 0 while ``core_up`` is low.
+reads 0 in the reset value and until the third transfer after the core reset (the
+first two may have been captured before the control domain saw it); ``fdm_chctl``
+acts on enable and the soft-reset toggle only while it is 1, and a channel starts
+only once a valid snapshot has shown enable = 0. ``enable`` and ``sr_req`` are sent
+as 0 while ``core_up`` is low.
 
 In the control domain the status snapshot is *fresh* from the second
 ``sts_update`` after its own reset, ``core_up`` and ``s_up_wb[i]`` are all high
 (the first may have been captured before the reset). Until then, while it shows
 DRAINING, and in the cycle a ``rst_done`` toggle is applied, a soft reset is
-pending: CTRL.soft_reset reads 1 and enable = 1, TAIL and ring writes get ERR.
+pending: CTRL.soft_reset reads 1 and enable = 1 and TAIL writes get ERR (ring
+writes only for a requested soft reset).
