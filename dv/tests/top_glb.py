@@ -1,9 +1,10 @@
-"""Stray B and R responses (GLB_ERR, nothing else disturbed, no slot lost) and R beats of two
-IDs interleaved inside their bursts, at the top level against the model."""
+"""Stray B and R responses (GLB_ERR, nothing else disturbed, no slot lost), also while another
+channel drains a soft reset, and R beats of two IDs interleaved inside their bursts, at the
+top level against the model."""
 import cocotb
 from cocotb.triggers import RisingEdge, Timer, with_timeout
 
-from fdm_cfg import REG_GLB_ERR
+from fdm_cfg import CTRL_SOFT_RESET, REG_GLB_ERR, State
 from fdm_env import BUF_REGION, FdmEnv, cfg_from_env, test_seed, to_int
 from fdm_model import FdmModel
 
@@ -277,3 +278,246 @@ async def r_interleaved_beats(dut):
         f"stimulus: {stage.pairs} burst pairs interleaved by the memory, {seen} seen on the bus"
     cocotb.log.info("interleaved pairs %d, bursts alone %d", stage.pairs, stage.alone)
     assert await glb_err(env) == 0, "GLB_ERR set by interleaved beats"
+
+
+# ------------------------------------------------------- stray responses in a drain
+
+DRAIN_CH = 0
+DRAIN_B_LATENCY = (500, 700)   # channel 0's writes outlive its request by a good margin
+
+
+class BusTrack:
+    """AW, B, AR and R handshakes per aclk, with this sampler's own cycle count."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.aw = []    # (cycle, id)
+        self.b = []     # (cycle, id)
+        self.ar = []    # (cycle, id, addr)
+        self.r = []     # (cycle, id, last)
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        edge = RisingEdge(dut.aclk)
+        while True:
+            await edge
+            self.cycle += 1
+            if dut.m_axi_awvalid.value == 1 and dut.m_axi_awready.value == 1:
+                self.aw.append((self.cycle, int(dut.m_axi_awid.value)))
+            if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1:
+                self.b.append((self.cycle, int(dut.m_axi_bid.value)))
+            if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
+                self.ar.append((self.cycle, int(dut.m_axi_arid.value),
+                                int(dut.m_axi_araddr.value)))
+            if dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1:
+                self.r.append((self.cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rlast.value)))
+
+    def writes_open(self, ch, cycle):
+        """Writes of ch accepted by the end of cycle and not yet answered."""
+        aws = sum(1 for c, i in self.aw if i == ch and c <= cycle)
+        bs = sum(1 for c, i in self.b if i == ch and c <= cycle)
+        return aws - bs
+
+    def b_cycles(self, ch):
+        return [c for c, i in self.b if i == ch]
+
+    def r_cycles(self, ch):
+        return [c for c, i, _ in self.r if i == ch]
+
+
+class StrayBesideB:
+    """Sits in front of the memory's B source. When a B of real_id is queued with both the
+    B and the R source empty, it queues the stray B behind it ("after") or ahead of it
+    ("before") and the stray R so that RVALID comes up with the real BVALID. One B channel
+    carries one response a cycle, so the stray B is the adjacent cycle."""
+
+    def __init__(self, env, real_id, stray_id, beat):
+        self.env = env
+        self.real_id = real_id
+        self.stray_id = stray_id
+        self.beat = beat
+        self.plan = []         # orders still to place; empty until armed
+        self.placed = []       # the orders used, as they happened
+        self.out = env.mem._b.out
+        env.mem._b.out = self  # stray_b() queues through here too and passes straight on
+
+    def __getattr__(self, name):
+        return getattr(self.out, name)
+
+    def send_nowait(self, item):
+        r_out = self.env.mem._r.out
+        if not (self.plan and int(item.bid) == self.real_id and self.out.empty()
+                and r_out.empty()):
+            self.out.send_nowait(item)
+            return
+        order = self.plan.pop(0)
+        self.placed.append(order)
+        if order == "after":
+            self.out.send_nowait(item)
+            self.env.mem.stray_b(self.stray_id)
+            self.env.mem.stray_r(self.stray_id, self.beat)
+        else:
+            self.env.mem.stray_b(self.stray_id)
+            self.out.send_nowait(item)
+            cocotb.start_soon(self._r_next_cycle())
+
+    async def _r_next_cycle(self):
+        await RisingEdge(self.env.dut.aclk)
+        self.env.mem.stray_r(self.stray_id, self.beat)
+
+
+async def ch_state(env, ch):
+    return (await env.ch_read(ch, "STATUS")) & 7
+
+
+async def wait_draining(env, ch, timeout_ns=2000):
+    waited = 0
+    while await ch_state(env, ch) != State.DRAINING:
+        assert waited < timeout_ns, f"ch{ch} not DRAINING {timeout_ns} ns after the request"
+        await Timer(20, unit="ns")
+        waited += 20
+
+
+async def soft_reset_done(env, ch, track, where):
+    """Wait for CTRL.soft_reset = 0, then DISABLED with HEAD = TAIL = 0; returns the
+    sampler cycle at which it read 0."""
+    await env.soft_reset_wait(ch, timeout_ns=50_000)
+    done = track.cycle
+    regs = {name: await env.ch_read(ch, name) for name in ("CTRL", "STATUS", "HEAD", "TAIL")}
+    assert not regs["CTRL"] & CTRL_SOFT_RESET, f"{where}: ch{ch} soft_reset reads 1 again"
+    assert (regs["STATUS"] & 7, regs["HEAD"], regs["TAIL"]) == (State.DISABLED, 0, 0), \
+        f"{where}: ch{ch} STATUS {regs['STATUS']:#x} HEAD {regs['HEAD']} TAIL {regs['TAIL']}, " \
+        "DISABLED, 0, 0 expected"
+    return done
+
+
+async def drain_with_strays(dut, seed, beside_real_b):
+    """Channel A (0) is soft reset with writes in flight; a stray B and a stray R (RLAST)
+    on the ID of an idle channel with nothing outstanding arrive while A drains. On
+    robot-main channel 1 streams meanwhile and one more channel sits idle. Then every
+    channel runs, A after re-arming, and the target channel is itself soft reset, which
+    finishes only if the strays left its write and read accounting at zero."""
+    env = FdmEnv(dut, test_seed(seed), max_cycles=MAX_CYCLES,
+                 mem_args={"b_latency": DRAIN_B_LATENCY, "r_latency": (2, 30), "aw_stall": 0.1})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    track = BusTrack(dut)
+    reads = ReadTrack(dut)
+    a_ch, b_ch = DRAIN_CH, cfg.num_ch - 1
+    busy = [1] if cfg.num_ch > 2 else []
+    spare = [cfg.num_ch - 2] if cfg.num_ch > 2 else []   # idle, never a stray's target
+    # the target is disabled in one test and enabled with nothing posted in the other
+    b_enabled = beside_real_b
+    beat = bogus_desc_beat(cfg)
+    assert await glb_err(env) == 0, "GLB_ERR set before any stray response"
+
+    await env.setup_channel(b_ch, ring_log2=4, enable=b_enabled)
+    for ch in spare:
+        await env.setup_channel(ch, ring_log2=4, enable=not b_enabled)
+    for ch in [a_ch] + busy:
+        await env.setup_channel(ch, ring_log2=4)
+    count = 3 if cfg.num_ch == 2 else 4
+    a_plan = [rng.randint(200, 320) if cfg.num_ch == 2 else rng.randint(600, 900)
+              for _ in range(count)]
+    await env.post_buffers(a_ch, [(n + 3) & ~3 for n in a_plan], range(0, cfg.beat_bytes, 4))
+    busy_tasks = await traffic(env, busy, 6)
+    await Timer(SETTLE_NS, unit="ns")
+    await send_all(env, a_ch, [rng.randbytes(n) for n in a_plan])
+    hook = StrayBesideB(env, a_ch, b_ch, beat) if beside_real_b else None
+
+    # ---- the request, with A's writes in flight
+    await env.soft_reset_request(a_ch)
+    await wait_draining(env, a_ch)
+    drain_seen = track.cycle
+    open_at_drain = track.writes_open(a_ch, drain_seen)
+    assert open_at_drain >= 3, f"stimulus: {open_at_drain} writes of ch{a_ch} open in its drain"
+    assert not track.writes_open(b_ch, drain_seen) and not reads.owed.get(b_ch), \
+        f"stimulus: ch{b_ch} has a write or read outstanding"
+    if hook:
+        hook.plan = ["after", "before"]
+        await wait_for(dut, lambda: len(hook.placed) == 2 and len(stray_bs(env)) == 2
+                       and len(reads.stray) == 2, "both placements beside a B of ch0")
+    else:
+        env.mem.stray_b(b_ch)
+        env.mem.stray_r(b_ch, beat)
+        await wait_for(dut, lambda: stray_bs(env) and reads.stray, "stray B and R handshakes")
+    env.mem.max_in_flight = env.mem.in_flight   # stray_b() counts its B until the handshake
+    assert (await env.ch_read(a_ch, "CTRL")) & CTRL_SOFT_RESET, \
+        "stimulus: the drain ended before the stray responses were checked"
+    strays_b = track.b_cycles(b_ch)
+    strays_r = track.r_cycles(b_ch)
+    assert stray_bs(env) == [(b_ch, 0)] * len(strays_b), f"unanswered Bs {stray_bs(env)}"
+    assert [rid for rid, _ in reads.stray] == [b_ch] * len(strays_r), \
+        f"unanswered R beats {reads.stray}"
+    for cycle in strays_b + strays_r:   # the one beside ch0's last B may see it answered
+        assert track.writes_open(a_ch, cycle - 1) >= 1, \
+            f"stimulus: no write of ch{a_ch} open when the stray response came in cycle {cycle}"
+    if hook:
+        a_bs = track.b_cycles(a_ch)
+        for order, b_cycle, r_cycle in zip(hook.placed, strays_b, strays_r):
+            real = b_cycle - 1 if order == "after" else b_cycle + 1
+            assert real in a_bs and r_cycle == real, \
+                f"stimulus: stray B at {b_cycle} ({order}), stray R at {r_cycle}, " \
+                f"ch{a_ch} Bs at {[c for c in a_bs if abs(c - b_cycle) < 8]}"
+        cocotb.log.info("strays beside ch%d Bs: B at %s, R at %s (%s)", a_ch, strays_b,
+                        strays_r, hook.placed)
+    await wait_glb_err(env, GLB_UNEXP_B | GLB_UNEXP_R)
+
+    # ---- A's drain completes: every write answered, nothing new issued
+    done = await soft_reset_done(env, a_ch, track, "A's drain")
+    a_aws = [c for c, i in track.aw if i == a_ch]
+    assert track.writes_open(a_ch, done) == 0, \
+        f"ch{a_ch}: {track.writes_open(a_ch, done)} writes without B when the reset read done"
+    late = [c for c in a_aws if c > drain_seen] + \
+        [c for c, i, _ in track.ar if i == a_ch and c > drain_seen]
+    assert not late, f"ch{a_ch} AW or AR in cycles {late}, after DRAINING was seen at {drain_seen}"
+    cocotb.log.info("ch%d drain: %d writes open at DRAINING, done by cycle %d; strays B %s "
+                    "R %s; busy channels' writes open then %s", a_ch, open_at_drain, done,
+                    strays_b, strays_r, [track.writes_open(ch, strays_b[0]) for ch in busy])
+
+    # ---- every channel runs; A re-armed from slot 0, the target's descriptors its own
+    rearm = track.cycle
+    await env.setup_channel(a_ch, ring_log2=4)
+    for ch in spare if b_enabled else [b_ch]:   # the one still disabled
+        await env.setup_channel(ch, ring_log2=4)
+    env.mem.set_latency(b=(2, 60))
+    n_after = 4
+    tasks = await traffic(env, [a_ch, b_ch] + spare, n_after)
+    for task in busy_tasks + tasks:
+        await task
+    await env.check()
+    for ch in (a_ch, b_ch):
+        first = [addr for c, i, addr in track.ar if i == ch and c > rearm]
+        assert first and first[0] == env.ring_base[ch], \
+            f"ch{ch}: first descriptor read after the strays at {first[:1]}, slot 0 expected"
+        assert env.model.head(ch) == n_after, \
+            f"stimulus: ch{ch} model HEAD {env.model.head(ch)}, {n_after} packets sent"
+    assert env.packets_seen[b_ch] == n_after, f"ch{b_ch}: {env.packets_seen[b_ch]} packets seen"
+    assert env.mem.max_in_flight <= cfg.wr_slots, \
+        f"{env.mem.max_in_flight} writes in flight, {cfg.wr_slots} slots"
+
+    # ---- the target drains too: the strays freed nothing and left no count below zero
+    await env.soft_reset_request(b_ch)
+    await soft_reset_done(env, b_ch, track, "target's drain")
+    assert await glb_err(env) == GLB_UNEXP_B | GLB_UNEXP_R, "GLB_ERR not sticky"
+    assert len(stray_bs(env)) == len(strays_b) and len(reads.stray) == len(strays_r), \
+        f"unanswered responses past the injected ones: Bs {stray_bs(env)}, Rs {reads.stray}"
+    await env.check()
+    await block_reset_clears(env)
+
+
+@cocotb.test()
+async def stray_b_r_during_drain(dut):
+    """A stray B and a stray R on a disabled channel's ID while channel 0 drains its
+    writes: GLB_ERR[1:0], the drain ends normally, every channel runs as the model says."""
+    await drain_with_strays(dut, 9704, beside_real_b=False)
+
+
+@cocotb.test()
+async def stray_b_r_beside_drain_b(dut):
+    """The same on an enabled, idle channel's ID, placed at channel 0's Bs in its drain:
+    the stray R in the cycle of a real B, the stray B in the cycle after one real B and in
+    the cycle before the next."""
+    await drain_with_strays(dut, 9705, beside_real_b=True)
