@@ -636,6 +636,8 @@ lists tests; it records no results.
      - ``top_arb::w_back_to_back``
    * - B or R on an ID with nothing outstanding: GLB_ERR only; R beats of two IDs interleaved
      - ``top_glb::stray_b_response``, ``stray_r_response``, ``r_interleaved_beats``
+   * - stray B and R while another channel drains a soft reset, beside its real Bs
+     - ``top_glb::stray_b_r_during_drain``, ``stray_b_r_beside_drain_b``
    * - ``aresetn`` mid-packet, both policies, remainder held past re-arm (R22)
      - ``top_cases::block_reset_mid_packet_drop``, ``_stall``, ``block_reset_remainder_after_rearm_drop``, ``_stall``
    * - record of a good packet beside the next packet's DECERR, Bs one cycle apart (R23)

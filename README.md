@@ -117,8 +117,7 @@ One line each: what, and why it stands.
 - The Wishbone slave is pipelined, but the testbench's cocotbext-wishbone
   `WishboneMaster` (the served package nearest to a pipelined master) waits for each ACK
   before the next STB, so back-to-back requests are not exercised.
-- Not exercised by any test: IRQ_COUNT or IRQ_TIME changed mid-count; counter wrap; a
-  stray B or R during a soft-reset drain.
+- Not exercised by any test: IRQ_COUNT or IRQ_TIME changed mid-count; counter wrap.
 - PROTO, KEEP and NO_TLAST also count packets that were dropped (no descriptor or not
   running); the specification does not say either way, and model and RTL agree on this
   reading.
