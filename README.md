@@ -100,6 +100,10 @@ One line each: what, and why it stands.
   below the input rule of four `wb_clk` cycles, can reset the core without the stream
   side's block reset overlapping it, and a FIFO pointer assertion fires; within the rule
   (`top_resets.block_reset_min_width_at_8_phases`) it passes.
+- After `aresetn` the core trusts control snapshots from the third transfer on; that
+  they were captured after the control domain's clears rests on the `aresetn` input
+  rule's timing, not on a handshake, and a second reset within about 100 ns with a
+  software enable in between is not covered by any test.
 
 - Timing is met before placement only: `make synth` times the synthesized netlist with
   ideal clocks and no wire load (aclk +0.757 ns at 21 logic levels); placement,
