@@ -1,9 +1,15 @@
-# ORFS synthesis of robot-main (fdm_top, default parameters) for ASAP7 at the slow corner.
+# ORFS design config of Fafnir-DMA for ASAP7: FDM_CFG=main (fdm_top) or min (fdm_top_min).
 FDM_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+FDM_CFG  ?= main
 
 export PLATFORM         = asap7
+ifeq ($(FDM_CFG),min)
+export DESIGN_NAME      = fdm_top_min
+export DESIGN_NICKNAME  = fdm_min
+else
 export DESIGN_NAME      = fdm_top
 export DESIGN_NICKNAME  = fdm_main
+endif
 
 export VERILOG_FILES        = $(addprefix $(FDM_ROOT)/,$(filter-out +incdir%,$(shell cat $(FDM_ROOT)/rtl/fdm.f)))
 export VERILOG_INCLUDE_DIRS = $(FDM_ROOT)/rtl
@@ -26,3 +32,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 # Adders keep the flow's Kogge-Stone carry map instead of chains of full-adder cells.
 export ADDER_MAP_FILE =
+
+# Layout (make pnr, robot-min). 40 % utilisation leaves the router room around the
+# eight macros. Hold is repaired with 40 ps to spare: the estimate before routing ran
+# about 15 ps short of the routed fast corner at the macros' read-address pins.
+export CORE_UTILIZATION  = 40
+export PLACE_DENSITY     = 0.60
+export HOLD_SLACK_MARGIN = 40
