@@ -1,15 +1,32 @@
-# Fafnir-DMA: lint, test and elaboration checks of both shipped configurations.
+# Fafnir-DMA: lint, test and elaboration checks of both shipped configurations, the
+# register-map generation check, the FuseSoC core and the documentation.
 PYTHON   ?= .venv/bin/python
 TEST_JOBS ?= 2
 TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-verilator lint-slang test elab synth clean
+.PHONY: all lint lint-regs lint-verilator lint-slang test elab synth clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+# Files regs/gen_regs.py writes from regs/fdm.rdl; each is committed.
+GENERATED := include/fdm_regs.h include/fdm_regs_min.h rtl/fdm_regs_pkg.sv dv/fdm_regs.py \
+             doc/registers.rst regs/fdm_top.xml regs/fdm_top_min.xml
+
+lint: lint-regs lint-verilator lint-slang
+
+# Regenerate into build/ and fail on any difference from the committed files.
+lint-regs:
+	@rm -rf $(BUILD)/regs
+	@echo "regs/gen_regs.py into $(BUILD)/regs"
+	@$(PYTHON) regs/gen_regs.py --out $(BUILD)/regs
+	@for f in $(GENERATED); do \
+	  diff -u $$f $(BUILD)/regs/$$f || { echo "$$f differs from regs/fdm.rdl: run regs/gen_regs.py"; exit 1; }; \
+	done
+	@made=$$(cd $(BUILD)/regs && find . -type f | sed 's|^\./||' | sort | tr '\n' ' '); \
+	  listed=$$(echo $(GENERATED) | tr ' ' '\n' | sort | tr '\n' ' '); \
+	  [ "$$made" = "$$listed" ] || { echo "generated files not listed in GENERATED: $$made"; exit 1; }
 
 # Waivers are in the RTL at the line they cover, each with its reason.
 lint-verilator:

@@ -1,6 +1,8 @@
-"""Fafnir-DMA configurations, register map and encodings, as the specification gives them."""
+"""Fafnir-DMA configurations, encodings and the register map (from the generated fdm_regs)."""
 from dataclasses import dataclass
 from enum import IntEnum
+
+import fdm_regs
 
 
 @dataclass(frozen=True)
@@ -38,28 +40,8 @@ CFGS = {
 }
 
 
-class State(IntEnum):
-    DISABLED = 0
-    RUNNING = 1
-    PAUSED = 2
-    HALTED = 3
-    DRAINING = 4
-
-
-class Cause(IntEnum):
-    NONE = 0
-    DATA_SLVERR = 1
-    DATA_DECERR = 2
-    REC_SLVERR = 3
-    REC_DECERR = 4
-    RD_SLVERR = 5
-    RD_DECERR = 6
-    RD_LAST = 7
-    DESC_UNOWNED = 8
-    DESC_ZERO_LEN = 9
-    DESC_ALIGN = 10
-    DESC_RANGE = 11
-    RING_OVERRUN = 12
+State = IntEnum("State", fdm_regs.STATES)
+Cause = IntEnum("Cause", fdm_regs.CAUSES)
 
 
 class Flag(IntEnum):
@@ -69,52 +51,44 @@ class Flag(IntEnum):
     NO_TLAST = 1 << 3
 
 
-# Register map, byte offsets
-ID_VALUE = 0x4644_4D41
-VERSION_VALUE = 0x0001_0000
-REG_ID = 0x000
-REG_VERSION = 0x004
-REG_CAPS0 = 0x008
-REG_CAPS1 = 0x00C
-REG_IRQ_STATUS = 0x010
-REG_IRQ_ENABLE = 0x014
-REG_TIME_PRE = 0x018
-REG_GLB_ERR = 0x01C
+# Register map, from the generated fdm_regs (regs/fdm.rdl)
+CH_BASE = fdm_regs.CH_BASE
+CH_STRIDE = fdm_regs.CH_STRIDE
+CH_REGS = fdm_regs.CH_REGS
+REG_ID = fdm_regs.GLB_REGS["ID"]
+REG_VERSION = fdm_regs.GLB_REGS["VERSION"]
+REG_CAPS0 = fdm_regs.GLB_REGS["CAPS0"]
+REG_CAPS1 = fdm_regs.GLB_REGS["CAPS1"]
+REG_IRQ_STATUS = fdm_regs.GLB_REGS["IRQ_STATUS"]
+REG_IRQ_ENABLE = fdm_regs.GLB_REGS["IRQ_ENABLE"]
+REG_TIME_PRE = fdm_regs.GLB_REGS["TIME_PRE"]
+REG_GLB_ERR = fdm_regs.GLB_REGS["GLB_ERR"]
 
-CH_BASE = 0x100
-CH_STRIDE = 0x080
-CH_REGS = {
-    "CTRL": 0x00,
-    "STATUS": 0x04,
-    "ERR_INDEX": 0x08,
-    "RING_BASE_LO": 0x0C,
-    "RING_BASE_HI": 0x10,
-    "RING_LOG2": 0x14,
-    "TAIL": 0x18,
-    "HEAD": 0x1C,
-    "RUNT_MIN": 0x20,
-    "IDLE_GAP": 0x24,
-    "MAX_BURST": 0x28,
-    "IRQ_COUNT": 0x2C,
-    "IRQ_TIME": 0x30,
-    "CNT_PROTO": 0x34,
-    "CNT_KEEP": 0x38,
-    "CNT_TRUNC": 0x3C,
-    "CNT_NO_TLAST": 0x40,
-    "CNT_DROP_NODESC": 0x44,
-    "CNT_DROP_RUNT": 0x48,
-}
 
-CTRL_ENABLE = 1 << 0
-CTRL_STALL = 1 << 1
-CTRL_SOFT_RESET = 1 << 2
-CTRL_WEIGHT_LSB = 8
+def field(reg, name, cfg="main"):
+    """(lsb, width, sw access, W1C, reset, clamp) of a register field."""
+    for row in fdm_regs.FIELDS[cfg][reg]:
+        if row[0] == name:
+            return row[1:]
+    raise KeyError(f"{reg}.{name}")
 
-DEF_MAX_BURST = 256
-DEF_WEIGHT = 1
-DEF_RUNT_MIN = 1
-DEF_IDLE_GAP = 0
-DEF_RING_LOG2 = 1
+
+def reg_reset(reg, cfg="main"):
+    return sum(row[5] << row[1] for row in fdm_regs.FIELDS[cfg][reg])
+
+
+ID_VALUE = reg_reset("ID")
+VERSION_VALUE = reg_reset("VERSION")
+CTRL_ENABLE = 1 << field("CTRL", "enable")[0]
+CTRL_STALL = 1 << field("CTRL", "stall")[0]
+CTRL_SOFT_RESET = 1 << field("CTRL", "soft_reset")[0]
+CTRL_WEIGHT_LSB = field("CTRL", "weight")[0]
+
+DEF_MAX_BURST = field("MAX_BURST", "bytes")[4]
+DEF_WEIGHT = field("CTRL", "weight")[4]
+DEF_RUNT_MIN = field("RUNT_MIN", "bytes")[4]
+DEF_IDLE_GAP = field("IDLE_GAP", "cycles")[4]
+DEF_RING_LOG2 = field("RING_LOG2", "log2")[4]
 
 
 def ch_reg(ch, name):

@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/fdm_regs_pkg.sv
 rtl/fdm_pkg.sv
 rtl/fdm_sync.sv
 rtl/fdm_rst_sync.sv

@@ -2,6 +2,7 @@
 // prefetch slots that feed tokens to the packet FIFO and head descriptors to fdm_burst.
 module fdm_desc
   import fdm_pkg::*;
+  import fdm_regs_pkg::*;
 #(
     parameter fdm_cfg_t Cfg = CfgMain,
     parameter type ar_chan_t = main_ar_chan_t,

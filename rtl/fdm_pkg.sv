@@ -1,4 +1,4 @@
-// Fafnir-DMA shared definitions: configuration, AXI types, channel types, register map.
+// Fafnir-DMA shared definitions: configuration, AXI types, channel types and encodings.
 `include "fdm_axi_typedef.svh"
 
 package fdm_pkg;
@@ -189,56 +189,8 @@ package fdm_pkg;
   localparam int unsigned DescOwnBit = 31;
   localparam int unsigned RecDoneBit = 30;
 
-  // ---------------------------------------------------------------------------
-  // Register map (byte offsets; see include/fdm_regs.h)
-  // ---------------------------------------------------------------------------
+  // Wishbone byte address width; the register map itself is in fdm_regs_pkg, generated
+  // from regs/fdm.rdl.
   localparam int unsigned WbAddrBits = 12;
-  localparam logic [31:0] FdmIdValue = 32'h4644_4d41;  // "FDMA"
-  localparam logic [31:0] FdmVersion = 32'h0001_0000;
-
-  localparam logic [11:0] RegId = 12'h000;  // RO
-  localparam logic [11:0] RegVersion = 12'h004;  // RO
-  localparam logic [11:0] RegCaps0 = 12'h008;  // RO channels, beat bytes, address bits, slots
-  localparam logic [11:0] RegCaps1 = 12'h00c;  // RO MAX_BURST limit, RUNT_MIN limit
-  localparam logic [11:0] RegIrqStatus = 12'h010;  // W1C [i] completion, [16+i] error
-  localparam logic [11:0] RegIrqEnable = 12'h014;  // RW
-  localparam logic [11:0] RegTimePre = 12'h018;  // RW wb_clk cycles per tick, minus one
-  localparam logic [11:0] RegGlbErr = 12'h01c;  // RO [0] unexpected B, [1] unexpected R
-
-  localparam logic [11:0] ChBase = 12'h100;
-  localparam logic [11:0] ChStride = 12'h080;
-
-  localparam logic [6:0] ChCtrl = 7'h00;  // RW [0] enable [1] stall [2] soft reset [11:8] weight
-  localparam logic [6:0] ChStatus = 7'h04;  // RO [2:0] state [11:8] cause
-  localparam logic [6:0] ChErrIndex = 7'h08;  // RO
-  localparam logic [6:0] ChRingBaseLo = 7'h0c;  // RW while DISABLED, 16-byte aligned
-  localparam logic [6:0] ChRingBaseHi = 7'h10;  // RW while DISABLED
-  localparam logic [6:0] ChRingLog2 = 7'h14;  // RW while DISABLED, 1..15
-  localparam logic [6:0] ChTail = 7'h18;  // RW
-  localparam logic [6:0] ChHead = 7'h1c;  // RO
-  localparam logic [6:0] ChRuntMin = 7'h20;  // RW bytes, saturating
-  localparam logic [6:0] ChIdleGap = 7'h24;  // RW stream cycles, 0 = off
-  localparam logic [6:0] ChMaxBurst = 7'h28;  // RW bytes, saturating
-  localparam logic [6:0] ChIrqCount = 7'h2c;  // RW completions, 0 = off
-  localparam logic [6:0] ChIrqTime = 7'h30;  // RW ticks, 0 = off
-  localparam logic [6:0] ChCntProto = 7'h34;  // RO counters, wrapping
-  localparam logic [6:0] ChCntKeep = 7'h38;
-  localparam logic [6:0] ChCntTrunc = 7'h3c;
-  localparam logic [6:0] ChCntNoTlast = 7'h40;
-  localparam logic [6:0] ChCntDropNodesc = 7'h44;
-  localparam logic [6:0] ChCntDropRunt = 7'h48;
-
-  // CTRL fields
-  localparam int unsigned CtrlEnableBit = 0;
-  localparam int unsigned CtrlStallBit = 1;
-  localparam int unsigned CtrlSrBit = 2;
-  localparam int unsigned CtrlWeightLsb = 8;
-
-  // Reset values
-  localparam int unsigned DefMaxBurstBytes = 256;
-  localparam int unsigned DefWeight = 1;
-  localparam int unsigned DefRuntMin = 1;
-  localparam int unsigned DefIdleGap = 0;
-  localparam int unsigned DefRingLog2 = 1;
 
 endpackage

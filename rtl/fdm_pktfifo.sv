@@ -2,6 +2,7 @@
 // publish and free pointers, status and token FIFOs, control snapshot, flush handshake.
 module fdm_pktfifo
   import fdm_pkg::*;
+  import fdm_regs_pkg::*;
 #(
     parameter fdm_cfg_t Cfg = CfgMain,
     localparam int unsigned InBytes = 4,  // stream beat

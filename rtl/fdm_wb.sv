@@ -2,6 +2,7 @@
 // pages with their snapshots to and from the core, interrupt status and irq.
 module fdm_wb
   import fdm_pkg::*;
+  import fdm_regs_pkg::*;
 #(
     parameter fdm_cfg_t Cfg = CfgMain
 ) (

@@ -2,6 +2,7 @@
 // snapshot to the core, status and counter snapshots back, and the interrupt coalescer.
 module fdm_wb_ch
   import fdm_pkg::*;
+  import fdm_regs_pkg::*;
 #(
     parameter fdm_cfg_t Cfg = CfgMain,
     localparam int unsigned ChOffBits = 7

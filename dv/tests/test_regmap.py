@@ -1,7 +1,9 @@
-"""Register map agreement: the C header, the SystemVerilog package (and the few constants
-the control block keeps locally) and the testbench's map carry the same offsets, fields,
-encodings and reset values; the channel page fits its stride (design review R19)."""
+"""Register map agreement: the outputs generated from regs/fdm.rdl (C headers, RTL package,
+testbench constants) match the description in both configurations, and the hand-written
+encodings, record layout and RTL widths beside them agree with it (design review R19)."""
 import re
+import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -9,46 +11,25 @@ import pytest
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "regs"))
 
 import fdm_cfg  # noqa: E402
+import fdm_regs  # noqa: E402
+import gen_regs  # noqa: E402
+from systemrdl.node import RegNode  # noqa: E402
 
-HEADER = ROOT / "include" / "fdm_regs.h"
 PKG = ROOT / "rtl" / "fdm_pkg.sv"
+REGS_PKG = ROOT / "rtl" / "fdm_regs_pkg.sv"
 WB = ROOT / "rtl" / "fdm_wb.sv"
-
-# header channel register -> package localparam
-CH_PAIRS = {
-    "CTRL": "ChCtrl", "STATUS": "ChStatus", "ERR_INDEX": "ChErrIndex",
-    "RING_BASE_LO": "ChRingBaseLo", "RING_BASE_HI": "ChRingBaseHi", "RING_LOG2": "ChRingLog2",
-    "TAIL": "ChTail", "HEAD": "ChHead", "RUNT_MIN": "ChRuntMin", "IDLE_GAP": "ChIdleGap",
-    "MAX_BURST": "ChMaxBurst", "IRQ_COUNT": "ChIrqCount", "IRQ_TIME": "ChIrqTime",
-    "CNT_PROTO": "ChCntProto", "CNT_KEEP": "ChCntKeep", "CNT_TRUNC": "ChCntTrunc",
-    "CNT_NO_TLAST": "ChCntNoTlast", "CNT_DROP_NODESC": "ChCntDropNodesc",
-    "CNT_DROP_RUNT": "ChCntDropRunt",
-}
-GLB_PAIRS = {
-    "ID": "RegId", "VERSION": "RegVersion", "CAPS0": "RegCaps0", "CAPS1": "RegCaps1",
-    "IRQ_STATUS": "RegIrqStatus", "IRQ_ENABLE": "RegIrqEnable", "TIME_PRE": "RegTimePre",
-    "GLB_ERR": "RegGlbErr",
-}
-STATES = {"DISABLED": "StDisabled", "RUNNING": "StRunning", "PAUSED": "StPaused",
-          "HALTED": "StHalted", "DRAINING": "StDraining"}
-CAUSES = {
-    "NONE": "CauseNone", "DATA_SLVERR": "CauseDataSlverr", "DATA_DECERR": "CauseDataDecerr",
-    "REC_SLVERR": "CauseRecSlverr", "REC_DECERR": "CauseRecDecerr",
-    "RD_SLVERR": "CauseRdSlverr", "RD_DECERR": "CauseRdDecerr", "RD_LAST": "CauseRdLast",
-    "DESC_UNOWNED": "CauseDescUnowned", "DESC_ZERO_LEN": "CauseDescZeroLen",
-    "DESC_ALIGN": "CauseDescAlign", "DESC_RANGE": "CauseDescRange",
-    "RING_OVERRUN": "CauseRingOverrun",
-}
+DEFS_H = ROOT / "include" / "fdm_defs.h"
+HEADERS = {"main": ("fdm_regs.h", "fdm"), "min": ("fdm_regs_min.h", "fdm_min")}
 REG_BYTES = 4
 
 
-def _c_value(text):
-    """Value of a constant C expression made of literals, shifts and ors."""
-    expr = re.sub(r"\b(0x[0-9a-fA-F]+|\d+)[uUlL]*\b", r"\1", text)
-    assert re.fullmatch(r"[\s0-9a-fA-Fx()<>|+]*", expr), f"unexpected expression {text!r}"
-    return eval(expr, {"__builtins__": {}})  # literals and operators only, checked above
+@pytest.fixture(scope="module")
+def tops():
+    return {cfg: gen_regs.elaborate(HEADERS[cfg][1], params)
+            for cfg, (_, params) in gen_regs.CONFIGS.items()}
 
 
 def _sv_value(text):
@@ -59,19 +40,6 @@ def _sv_value(text):
     if re.fullmatch(r"\d+", text):
         return int(text)
     raise ValueError(f"not a literal: {text!r}")
-
-
-@pytest.fixture(scope="module")
-def header():
-    text = re.sub(r"/\*.*?\*/", "", HEADER.read_text(), flags=re.S)
-    defines = {}
-    for name, value in re.findall(r"^#define[ \t]+(FDM_\w+)[ \t]+(.+?)[ \t]*$", text, re.M):
-        value = re.sub(r"\bFDM_\w+\b", lambda m: str(defines.get(m.group(0), m.group(0))), value)
-        try:
-            defines[name] = _c_value(value)
-        except AssertionError:
-            continue  # function-like macros are checked through their parts
-    return defines
 
 
 def _localparams(path):
@@ -87,9 +55,25 @@ def _localparams(path):
     return params, text
 
 
-@pytest.fixture(scope="module")
-def pkg():
-    return _localparams(PKG)
+def _c_defines(path):
+    """Object-like macros whose value is a literal expression of shifts and ors."""
+    text = re.sub(r"/\*.*?\*/", "", path.read_text(), flags=re.S)
+    defines = {}
+    for name, value in re.findall(r"^#define[ \t]+(FDM_\w+)[ \t]+(.+?)[ \t]*$", text, re.M):
+        expr = re.sub(r"\b(0x[0-9a-fA-F]+|\d+)[uU]\b", r"\1", value)
+        if re.fullmatch(r"[\s0-9a-fA-Fx()<|+]*", expr):
+            defines[name] = eval(expr, {"__builtins__": {}})  # literals and operators only
+    return defines
+
+
+def _pages(top):
+    glb = [n for n in top.children() if isinstance(n, RegNode)]
+    chan = top.get_child_by_name("CH")
+    return glb, chan, [n for n in chan.children() if isinstance(n, RegNode)]
+
+
+def _camel(name):
+    return "".join(part.capitalize() for part in name.lower().split("_"))
 
 
 def _struct_fields(text, name):
@@ -99,140 +83,140 @@ def _struct_fields(text, name):
     return re.findall(r"logic\s+(?:\[[^\]]*\]\s*)?(\w+)\s*;", m.group(1))
 
 
-def test_identity(header, pkg):
-    params, _ = pkg
-    assert header["FDM_WB_ADDR_BITS"] == params["WbAddrBits"]
-    assert header["FDM_ID_VALUE"] == params["FdmIdValue"] == fdm_cfg.ID_VALUE
-    assert header["FDM_VERSION"] == params["FdmVersion"] == fdm_cfg.VERSION_VALUE
+def test_testbench_map_matches_description(tops):
+    glb, chan, regs = _pages(tops["main"])
+    assert fdm_regs.GLB_REGS == {r.inst_name: r.address_offset for r in glb}
+    assert fdm_regs.CH_REGS == {r.inst_name: r.address_offset for r in regs}
+    assert (fdm_cfg.CH_BASE, fdm_cfg.CH_STRIDE) == (chan.raw_address_offset, chan.array_stride)
+    for cfg, top in tops.items():
+        glb, _, regs = _pages(top)
+        for reg in glb + regs:
+            want = [(f.inst_name, f.lsb, f.width, f.get_property("sw").name,
+                     f.get_property("reset") or 0) for f in reg.fields()]
+            got = [row[:4] + (row[5],) for row in fdm_regs.FIELDS[cfg][reg.inst_name]]
+            assert got == want, f"{cfg} {reg.inst_name}"
 
 
-@pytest.mark.parametrize("name", GLB_PAIRS)
-def test_global_offsets(header, pkg, name):
-    params, _ = pkg
-    offset = header[f"FDM_REG_{name}"]
-    assert offset == params[GLB_PAIRS[name]] == getattr(fdm_cfg, f"REG_{name}")
-    assert offset % REG_BYTES == 0
-    assert offset + REG_BYTES <= header["FDM_CH_BASE"], "global register inside the channel pages"
+def test_rtl_package_matches_description(tops):
+    params, _ = _localparams(REGS_PKG)
+    glb, chan, regs = _pages(tops["main"])
+    for reg in glb:
+        assert params[gen_regs.SV_GLB[reg.inst_name]] == reg.address_offset, reg.inst_name
+    for reg in regs:
+        assert params["Ch" + _camel(reg.inst_name)] == reg.address_offset, reg.inst_name
+    assert params["ChBase"] == chan.raw_address_offset
+    assert params["ChStride"] == chan.array_stride
+    assert params["FdmIdValue"] == fdm_cfg.ID_VALUE == 0x4644_4D41  # "FDMA"
+    assert params["FdmVersion"] == fdm_cfg.VERSION_VALUE
+    ctrl = chan.get_child_by_name("CTRL")
+    for field, name in (("enable", "CtrlEnableBit"), ("stall", "CtrlStallBit"),
+                        ("soft_reset", "CtrlSrBit"), ("weight", "CtrlWeightLsb")):
+        assert params[name] == ctrl.get_child_by_name(field).lsb
+    for (_, reg, field), name in ((k, v) for k, v in gen_regs.SV_RESETS.items() if k[0] == "CH"):
+        assert params[name] == chan.get_child_by_name(reg).get_child_by_name(field).get_property("reset")
 
 
-@pytest.mark.parametrize("name", CH_PAIRS)
-def test_channel_offsets(header, pkg, name):
-    params, _ = pkg
-    offset = header[f"FDM_CH_{name}"]
-    assert offset == params[CH_PAIRS[name]] == fdm_cfg.CH_REGS[name]
-    assert offset % REG_BYTES == 0
+def test_encodings(tops):
+    """State and cause codes: RDL enums, the RTL's enums and the software header."""
+    params, _ = _localparams(PKG)
+    defs = _c_defines(DEFS_H)
+    status = _pages(tops["main"])[1].get_child_by_name("STATUS")
+    for field, prefix, c_prefix in (("state", "St", "FDM_ST_"), ("cause", "Cause", "FDM_CAUSE_")):
+        enum = status.get_child_by_name(field).get_property("encode")
+        for member in enum:
+            assert params[prefix + _camel(member.name)] == member.value, member.name
+            assert defs[c_prefix + member.name] == member.value, member.name
+        assert max(m.value for m in enum) < 1 << status.get_child_by_name(field).width
+        rtl = {k for k in params if re.fullmatch(prefix + r"[A-Z]\w*", k)}
+        assert len(rtl) == len(list(enum)), f"RTL has other {field} codes: {sorted(rtl)}"
+    assert dict(fdm_cfg.State.__members__) == {m.name: fdm_cfg.State(m.value) for m in
+                                               status.get_child_by_name("state").get_property("encode")}
 
 
-def test_offsets_are_unique(header):
-    glb = [header[f"FDM_REG_{n}"] for n in GLB_PAIRS]
-    chan = [header[f"FDM_CH_{n}"] for n in CH_PAIRS]
-    assert len(set(glb)) == len(glb)
-    assert len(set(chan)) == len(chan)
-    assert set(CH_PAIRS) == set(fdm_cfg.CH_REGS), "testbench map has other channel registers"
-
-
-def test_channel_page_fits_stride(header, pkg):
-    """R19: every channel register lies inside one stride, so pages never overlap, and
-    the pages of the largest configuration fit the Wishbone address space."""
-    params, _ = pkg
-    stride = header["FDM_CH_STRIDE"]
-    assert stride == params["ChStride"] == fdm_cfg.CH_STRIDE
-    assert header["FDM_CH_BASE"] == params["ChBase"] == fdm_cfg.CH_BASE
-    top = max(header[f"FDM_CH_{n}"] for n in CH_PAIRS) + REG_BYTES
-    assert top <= stride, f"channel page needs {top:#x} bytes, stride {stride:#x}"
-    assert stride & (stride - 1) == 0, "stride is a power of two (page decode by address bits)"
-    # the package's channel offsets are 7 bits wide: exactly one 0x80 page
-    _, text = pkg
-    widths = re.findall(r"localparam logic \[(\d+):0\] Ch(?:Ctrl|Status|ErrIndex)\b", text)
-    assert widths and all((1 << (int(w) + 1)) == stride for w in widths)
-    max_ch = max(cfg.num_ch for cfg in fdm_cfg.CFGS.values())
-    end = header["FDM_CH_BASE"] + stride * max_ch
-    assert end <= 1 << header["FDM_WB_ADDR_BITS"], f"{max_ch} pages end at {end:#x}"
-
-
-def test_ctrl_fields(header, pkg):
-    params, _ = pkg
-    assert header["FDM_CTRL_ENABLE_BIT"] == params["CtrlEnableBit"]
-    assert header["FDM_CTRL_STALL_BIT"] == params["CtrlStallBit"]
-    assert header["FDM_CTRL_SR_BIT"] == params["CtrlSrBit"]
-    assert header["FDM_CTRL_WEIGHT_LSB"] == params["CtrlWeightLsb"] == fdm_cfg.CTRL_WEIGHT_LSB
-    assert header["FDM_CTRL_WEIGHT_MASK"] == ((1 << params["WeightBits"]) - 1) << params["CtrlWeightLsb"]
-    assert header["FDM_CTRL_ENABLE"] == 1 << params["CtrlEnableBit"] == fdm_cfg.CTRL_ENABLE
-    assert header["FDM_CTRL_STALL"] == 1 << params["CtrlStallBit"] == fdm_cfg.CTRL_STALL
-    assert header["FDM_CTRL_SR"] == 1 << params["CtrlSrBit"] == fdm_cfg.CTRL_SOFT_RESET
-    bits = [header["FDM_CTRL_ENABLE"], header["FDM_CTRL_STALL"], header["FDM_CTRL_SR"],
-            header["FDM_CTRL_WEIGHT_MASK"]]
-    assert sum(bits) == bits[0] | bits[1] | bits[2] | bits[3], "CTRL fields overlap"
-
-
-def test_status_fields_hold_the_encodings(header, pkg):
-    _, text = pkg
-    state_bits = int(re.search(r"typedef enum logic \[(\d+):0\]\s*\{\s*StDisabled", text).group(1)) + 1
-    cause_bits = int(re.search(r"typedef enum logic \[(\d+):0\]\s*\{\s*CauseNone", text).group(1)) + 1
-    state_mask = header["FDM_STATUS_STATE_MASK"] >> header["FDM_STATUS_STATE_LSB"]
-    cause_mask = header["FDM_STATUS_CAUSE_MASK"] >> header["FDM_STATUS_CAUSE_LSB"]
-    assert state_mask == (1 << state_bits) - 1
-    assert cause_mask == (1 << cause_bits) - 1
-    assert not header["FDM_STATUS_STATE_MASK"] & header["FDM_STATUS_CAUSE_MASK"]
-
-
-@pytest.mark.parametrize("name", STATES)
-def test_state_encoding(header, pkg, name):
-    params, _ = pkg
-    assert header[f"FDM_ST_{name}"] == params[STATES[name]] == int(fdm_cfg.State[name])
-
-
-@pytest.mark.parametrize("name", CAUSES)
-def test_cause_encoding(header, pkg, name):
-    params, _ = pkg
-    assert header[f"FDM_CAUSE_{name}"] == params[CAUSES[name]] == int(fdm_cfg.Cause[name])
-
-
-def test_flags_and_record(header, pkg):
-    params, text = pkg
+def test_record_layout_and_flags():
+    params, text = _localparams(PKG)
+    defs = _c_defines(DEFS_H)
     fields = _struct_fields(text, "fdm_flags_t")[::-1]  # least significant first
     for name in ("PROTO", "KEEP", "TRUNC", "NO_TLAST"):
         bit = fields.index(name.lower())
-        assert header[f"FDM_FLAG_{name}"] == 1 << bit == int(fdm_cfg.Flag[name])
-    assert header["FDM_DESC_OWN_BIT"] == params["DescOwnBit"]
-    assert header["FDM_REC_DONE_BIT"] == params["RecDoneBit"]
-    assert header["FDM_DESC_BYTES"] == params["RecBits"] // 8
-    assert header["FDM_MAX_RING_LOG2"] == params["MaxRingLog2"] == (1 << params["Log2Bits"]) - 1
+        assert defs[f"FDM_FLAG_{name}"] == 1 << bit == int(fdm_cfg.Flag[name])
+    assert defs["FDM_DESC_OWN_BIT"] == params["DescOwnBit"]
+    assert defs["FDM_REC_DONE_BIT"] == params["RecDoneBit"]
+    assert defs["FDM_DESC_BYTES"] == params["RecBits"] // 8
+    assert defs["FDM_WB_ADDR_BITS"] == params["WbAddrBits"]
+    assert defs["FDM_ID_VALUE"] == fdm_cfg.ID_VALUE
 
 
-def test_glb_err_bits(header, pkg):
-    _, text = pkg
-    fields = _struct_fields(text, "fdm_glb_sts_t")[::-1]
-    assert header["FDM_GLB_ERR_UNEXP_B_BIT"] == fields.index("unexp_b")
-    assert header["FDM_GLB_ERR_UNEXP_R_BIT"] == fields.index("unexp_r")
+def test_limits_and_widths_per_configuration(tops):
+    """CAPS reset values, IRQ and RING_BASE_HI widths, clamps: the description against the
+    configuration table and the RTL's fixed widths."""
+    params, text = _localparams(PKG)
+    wb, _ = _localparams(WB)
+    for cfg_name, top in tops.items():
+        cfg = fdm_cfg.CFGS[cfg_name]
+        rows = fdm_regs.FIELDS[cfg_name]
+        caps0 = cfg.num_ch | cfg.beat_bytes << 8 | cfg.addr_bits << 16 | cfg.wr_slots << 24
+        caps1 = cfg.max_burst_limit | cfg.runt_min_limit << 16
+        assert fdm_cfg.reg_reset("CAPS0", cfg_name) == caps0
+        assert fdm_cfg.reg_reset("CAPS1", cfg_name) == caps1
+        for reg in ("IRQ_STATUS", "IRQ_ENABLE"):
+            assert [(r[1], r[2]) for r in rows[reg]] == [(0, cfg.num_ch), (wb["IrqErrLsb"], cfg.num_ch)]
+        assert [r[:2] for r in rows["GLB_ERR"]] == [
+            (n, _struct_fields(text, "fdm_glb_sts_t")[::-1].index(n)) for n in ("unexp_b", "unexp_r")]
+        hi = rows["RING_BASE_HI"][0]
+        assert (hi[2], hi[3]) == ((cfg.addr_bits - 32, "rw") if cfg.addr_bits > 32 else (1, "r"))
+        assert rows["RING_BASE_LO"][0][1:4] == (4, 28, "rw")  # 16-byte aligned ring base
+        clamp = {r: rows[r][-1][-1] for r in ("RUNT_MIN", "MAX_BURST", "RING_LOG2")}
+        assert clamp["RUNT_MIN"] == (1, cfg.runt_min_limit, 1)
+        assert clamp["MAX_BURST"] == (cfg.beat_bytes, cfg.max_burst_limit, cfg.beat_bytes)
+        assert clamp["RING_LOG2"][1] == params["MaxRingLog2"] == _c_defines(DEFS_H)["FDM_MAX_RING_LOG2"]
+        assert len(top.get_child_by_name("CH").array_dimensions) == 1
+        assert top.get_child_by_name("CH").array_dimensions[0] == cfg.num_ch
+    assert wb["TimePreBits"] == fdm_regs.FIELDS["main"]["TIME_PRE"][0][2]
+    assert fdm_regs.FIELDS["main"]["CTRL"][-1][2] == params["WeightBits"]
 
 
-def test_irq_and_time_fields(header):
-    params, _ = _localparams(WB)
-    assert header["FDM_IRQ_CPL_LSB"] == 0
-    assert header["FDM_IRQ_ERR_LSB"] == params["IrqErrLsb"]
-    max_ch = max(cfg.num_ch for cfg in fdm_cfg.CFGS.values())
-    assert max_ch <= header["FDM_IRQ_ERR_LSB"] - header["FDM_IRQ_CPL_LSB"]
-    assert header["FDM_IRQ_ERR_LSB"] + max_ch <= 32
-    assert params["TimePreBits"] == 16  # TIME_PRE is a 16-bit field
+def test_channel_page_fits_stride(tops):
+    """R19: every channel register lies inside one stride, so pages never overlap, and the
+    pages of the largest configuration fit the Wishbone address space."""
+    params, _ = _localparams(PKG)
+    for top in tops.values():
+        glb, chan, regs = _pages(top)
+        stride = chan.array_stride
+        assert max(r.address_offset for r in regs) + REG_BYTES <= stride
+        assert stride & (stride - 1) == 0, "stride is a power of two (page decode by address bits)"
+        assert max(r.address_offset for r in glb) + REG_BYTES <= chan.raw_address_offset
+        end = chan.raw_address_offset + stride * chan.array_dimensions[0]
+        assert end <= 1 << params["WbAddrBits"], f"pages end at {end:#x}"
+    _, text = _localparams(REGS_PKG)
+    widths = re.findall(r"localparam logic \[(\d+):0\] Ch(?:Ctrl|Status|ErrIndex)\b", text)
+    assert widths and all(1 << (int(w) + 1) == stride for w in widths)
 
 
-def test_caps_fields(header):
-    """CAPS0 holds four byte fields and CAPS1 two half-word fields, as the header names them."""
-    lsbs0 = sorted(header[f"FDM_CAPS0_{n}_LSB"] for n in ("CHANNELS", "BEAT_BYTES", "ADDR_BITS", "WR_SLOTS"))
-    assert lsbs0 == [0, 8, 16, 24] and header["FDM_CAPS0_FIELD_MASK"] == 0xFF
-    lsbs1 = sorted(header[f"FDM_CAPS1_{n}_LSB"] for n in ("MAX_BURST", "RUNT_MIN"))
-    assert lsbs1 == [0, 16] and header["FDM_CAPS1_FIELD_MASK"] == 0xFFFF
-    for cfg in fdm_cfg.CFGS.values():
-        assert cfg.max_burst_limit <= 0xFFFF and cfg.runt_min_limit <= 0xFFFF
-
-
-def test_reset_values(header, pkg):
-    params, _ = pkg
-    assert header["FDM_DEF_MAX_BURST_BYTES"] == params["DefMaxBurstBytes"] == fdm_cfg.DEF_MAX_BURST
-    assert header["FDM_DEF_WEIGHT"] == params["DefWeight"] == fdm_cfg.DEF_WEIGHT
-    assert header["FDM_DEF_RUNT_MIN"] == params["DefRuntMin"] == fdm_cfg.DEF_RUNT_MIN
-    assert header["FDM_DEF_IDLE_GAP"] == params["DefIdleGap"] == fdm_cfg.DEF_IDLE_GAP
-    assert header["FDM_DEF_RING_LOG2"] == params["DefRingLog2"] == fdm_cfg.DEF_RING_LOG2
-    assert header["FDM_DEF_TIME_PRE"] == 0
-    assert header["FDM_DEF_IRQ_COUNT"] == 0 and header["FDM_DEF_IRQ_TIME"] == 0  # 0 = off
+@pytest.mark.parametrize("cfg", HEADERS)
+def test_c_header_layout(tops, cfg, tmp_path):
+    """The generated header compiles with the software header beside it, and its struct
+    offsets and reset macros are the description's."""
+    compiler = shutil.which("cc") or shutil.which("gcc")
+    assert compiler, "no C compiler for the header check"
+    header, prefix = HEADERS[cfg]
+    glb, chan, regs = _pages(tops[cfg])
+    checks = [f"offsetof({prefix}_t, {r.inst_name}) == {r.address_offset}" for r in glb]
+    for i in range(chan.array_dimensions[0]):
+        checks += [f"offsetof({prefix}_t, CH[{i}].{r.inst_name}) == "
+                   f"{chan.raw_address_offset + chan.array_stride * i + r.address_offset}" for r in regs]
+    for reg in glb + regs:
+        scope = "CHX__" if reg.parent is chan else ""
+        for f in reg.fields():
+            macro = f"{prefix.upper()}__{scope}{reg.inst_name}__{f.inst_name.upper()}"
+            checks.append(f"{macro}_reset == {f.get_property('reset') or 0}u")
+            checks.append(f"{macro}_bp == {f.lsb}")
+    src = tmp_path / "layout.c"
+    src.write_text("#include <stddef.h>\n#include \"fdm_defs.h\"\n"
+                   f"#include \"{header}\"\n"
+                   + "".join(f"_Static_assert({c}, \"{c}\");\n" for c in checks)
+                   + "int main(void) { return 0; }\n")
+    run = subprocess.run([compiler, "-std=c11", "-Wall", "-Werror", "-I", str(ROOT / "include"),
+                          "-c", str(src), "-o", str(tmp_path / "layout.o")],
+                         capture_output=True, text=True)
+    assert run.returncode == 0, run.stderr[-3000:]
