@@ -1,8 +1,9 @@
 // Fafnir-DMA register map: the one description from which the C header, the RTL constant
 // package, the testbench constants, the register chapter and IP-XACT are generated.
 
-// Saturating fields: a written word outside [clamp_min, clamp_max] stores the nearer bound,
-// and one inside it is rounded down to a multiple of clamp_step.
+// Saturating fields: a written value outside [clamp_min, clamp_max] stores the nearer bound,
+// one inside it is rounded down to a multiple of clamp_step. The value is the whole written
+// word (after SEL) for a register with one field, the field's bits otherwise.
 property clamp_min { type = longint unsigned; component = field; };
 property clamp_max { type = longint unsigned; component = field; };
 property clamp_step { type = longint unsigned; component = field; };
