@@ -6,7 +6,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-regs lint-verilator lint-slang test elab synth clean
+.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test elab doc synth clean
 
 all: lint test elab
 
@@ -14,7 +14,7 @@ all: lint test elab
 GENERATED := include/fdm_regs.h include/fdm_regs_min.h rtl/fdm_regs_pkg.sv dv/fdm_regs.py \
              doc/registers.rst regs/fdm_top.xml regs/fdm_top_min.xml
 
-lint: lint-regs lint-verilator lint-slang
+lint: lint-regs lint-core lint-verilator lint-slang
 
 # Regenerate into build/ and fail on any difference from the committed files.
 lint-regs:
@@ -27,6 +27,23 @@ lint-regs:
 	@made=$$(cd $(BUILD)/regs && find . -type f | sed 's|^\./||' | sort | tr '\n' ' '); \
 	  listed=$$(echo $(GENERATED) | tr ' ' '\n' | sort | tr '\n' ' '); \
 	  [ "$$made" = "$$listed" ] || { echo "generated files not listed in GENERATED: $$made"; exit 1; }
+
+# The core file's RTL fileset lists the files of rtl/fdm.f in the same order.
+lint-core:
+	@mkdir -p $(BUILD)
+	@echo "fafnir_dma.core against $(RTL_F)"
+	@sed -n '/^  rtl:/,/^  [a-z_]*:$$/p' fafnir_dma.core | grep -o 'rtl/[a-z0-9_]*\.sv\b' > $(BUILD)/core_files.txt
+	@grep -v '^+incdir' $(RTL_F) | diff -u - $(BUILD)/core_files.txt || { echo "fafnir_dma.core and $(RTL_F) differ"; exit 1; }
+
+# The core file parses and its lint targets (both top levels) pass, run by FuseSoC.
+fusesoc-lint:
+	@mkdir -p $(BUILD)/fusesoc
+	@for target in lint lint_min; do \
+	  echo "fusesoc run --target $$target"; \
+	  (cd $(BUILD)/fusesoc && $(abspath $(dir $(PYTHON)))/fusesoc --cores-root $(CURDIR) \
+	    run --target $$target fafnir:dma:fafnir_dma) > $(BUILD)/fusesoc/$$target.log 2>&1 \
+	    || { tail -20 $(BUILD)/fusesoc/$$target.log; exit 1; }; \
+	done
 
 # Waivers are in the RTL at the line they cover, each with its reason.
 lint-verilator:
@@ -56,6 +73,10 @@ elab:
 	  grep -q "Number of cells\|cells" $(BUILD)/elab_$$top.txt || { echo "elab report missing for $$top"; exit 1; }; \
 	  echo "  $$top: no latch, loop, undriven or multiply driven net"; \
 	done
+
+# Sphinx over doc/, warnings as errors.
+doc:
+	$(PYTHON) -m sphinx -W --keep-going -b html -q doc $(BUILD)/doc
 
 # Synthesis and static timing of robot-main for ASAP7 (outside the per-landing CI).
 synth:
