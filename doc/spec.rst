@@ -450,8 +450,9 @@ Register map
 
 32-bit Wishbone B4 pipelined slave, byte addresses (12 bits), SEL honoured on every
 write: unselected bytes keep their value and saturation applies to the merged word.
-Every accepted STB gets one ACK or ERR in the next cycle. The same map is in
-``rtl/fdm_pkg.sv`` and ``include/fdm_regs.h``.
+Every accepted STB gets one ACK or ERR in the next cycle. The map is described once in
+``regs/fdm.rdl``; :doc:`registers`, the C headers, ``rtl/fdm_regs_pkg.sv``, the
+testbench constants and IP-XACT are generated from it.
 
 Global page
 ~~~~~~~~~~~
@@ -460,7 +461,7 @@ Global page
 offset name       access reset        fields
 ====== ========== ====== ============ ==========================================================
 0x000  ID         RO     0x4644_4D41  "FDMA"
-0x004  VERSION    RO     0x0001_0000
+0x004  VERSION    RO     0x0001_0000  [31:16] major, [15:8] minor, [7:0] patch: 1.0.0
 0x008  CAPS0      RO     config       [7:0] channels, [15:8] beat bytes, [23:16] address bits,
                                       [31:24] write slots (main 0x1028_1008, min 0x0420_0802)
 0x00C  CAPS1      RO     config       [15:0] MAX_BURST limit, [31:16] RUNT_MIN limit, bytes
@@ -506,6 +507,9 @@ offset name            access reset       fields, range
 0x40   CNT_NO_TLAST    RO     0           packets with NO_TLAST
 0x44   CNT_DROP_NODESC RO     0           packets dropped without a descriptor
 0x48   CNT_DROP_RUNT   RO     0           runts dropped
+0x4C   CNT_DROP_BEHIND RO     0           packets dropped for want of a token while
+                                          descriptors were posted but not yet available
+                                          to the ingress
 ====== =============== ====== =========== =====================================================
 
 State codes: 0 DISABLED, 1 RUNNING, 2 PAUSED, 3 HALTED, 4 DRAINING. TAIL, IDLE_GAP,
@@ -520,11 +524,13 @@ the coalescer re-baselines.
 
 ERR, with no effect:
 
-* unmapped: global 0x020-0x0FF, channel offsets 0x4C-0x7F, pages past channel N-1,
+* unmapped: global 0x020-0x0FF, channel offsets 0x50-0x7F, pages past channel N-1,
   or an address not a multiple of 4;
 * a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above),
   or while a requested soft reset is pending;
-* a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending.
+* a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending;
+* a CTRL write with enable = 1 when the ring would pass the top of the address space
+  (base + 16 x 2^RING_LOG2 > 2^AddrBits).
 
 A soft reset is pending, and CTRL.soft_reset reads 1, from the request until the
 cycle after its echo, and also for resets the control domain did not request: from
@@ -549,8 +555,9 @@ Test plan
 ``make test`` runs ``dv/tests`` under pytest:
 
 * ``test_model.py``: the transaction model alone, on hand-worked cases;
-* ``test_regmap.py``: ``include/fdm_regs.h``, ``rtl/fdm_pkg.sv`` and the testbench's
-  map agree (offsets, fields, encodings, reset values, page stride);
+* ``test_regmap.py``: the files generated from ``regs/fdm.rdl`` (C headers, compiled
+  against the description's offsets and resets; RTL package; testbench constants) and the
+  hand-written encodings, record layout and RTL widths agree with it;
 * ``test_unit.py``: ``unit_*.py`` on ``dv/tb/fdm_pkt_tb.sv`` (one ingress and packet
   FIFO, core side emulated from :doc:`interfaces`);
 * ``test_sim.py``: ``top_*.py`` on ``dv/tb/fdm_tb.sv``, both configurations unless a
@@ -614,8 +621,10 @@ lists tests; it records no results.
      - ``top_regs::reset_values_and_access``, ``unmapped_and_misaligned``, ``byte_selects``, ``saturating_writes``, ``largest_burst_long_packets``
    * - ring registers refused outside DISABLED; records land in the old ring (R5)
      - ``top_regs::ring_registers_locked_outside_disabled``
-   * - register map: C header against package (R19)
+   * - register map: generated files and hand-written encodings against the description (R19)
      - ``test_regmap.py``
+   * - every register of the description: reset value, access type, saturation, unmapped page offsets
+     - ``top_regmap::reset_values_and_access``, ``unmapped_channel_offsets``
    * - coalescing by count and by time, error bit, W1C, ``irq`` level
      - ``top_irq::count_threshold``, ``time_threshold_when_completions_stop``, ``count_and_time_together``, ``error_bit_w1c_and_level``, ``error_bit_on_short_halt``
    * - throughput: all channels, 1,500-byte packets, 100-cycle B, no drop

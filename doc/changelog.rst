@@ -1,0 +1,1 @@
+.. include:: ../CHANGELOG.rst

@@ -1,0 +1,115 @@
+Integration guide
+=================
+
+For the chip team that instantiates ``fdm_top`` (robot-main) or ``fdm_top_min``
+(robot-min). Port lists are in :doc:`interfaces`; sources are ``rtl/fdm.f`` or the
+FuseSoC core ``fafnir_dma.core`` (``fusesoc run --target lint``, ``lint_min``, ``sim``).
+
+.. contents::
+   :local:
+
+Clocks
+------
+
+=============== ================ =========================== =================================
+clock           constrained at   exercised by the tests      notes
+=============== ================ =========================== =================================
+``aclk``        500 MHz (2 ns)   2 ns                        AXI master, core units
+``s_clk[i]``    200 MHz (5 ns)   1.1 to 13 ns per channel,   one per channel, any phase;
+                                 fixed and jittered          ``top_clocks``
+``wb_clk``      100 MHz (10 ns)  10 ns                       Wishbone, ``irq``
+=============== ================ =========================== =================================
+
+All clocks are mutually asynchronous and must run during and after every reset. Other
+``aclk`` or ``wb_clk`` frequencies have not been simulated or timed. The throughput
+figure of the README (no drop, all channels at full rate) is measured at the clocks of
+the first column.
+
+Resets
+------
+
+All resets are active low and each belongs to its domain:
+
+=============== ============ ================================================================
+reset           domain       what it resets
+=============== ============ ================================================================
+``aresetn``     ``aclk``     the core and, through the core's synchronized reset, each stream
+                             domain's FIFO half, snapshot ends and counters
+``wb_rstn``     ``wb_clk``   the register block; the core sees it as a soft reset of every
+                             channel
+``s_rstn[i]``   ``s_clk[i]`` channel i's ingress framing; the core sees it as a soft reset of
+                             channel i
+=============== ============ ================================================================
+
+``aclk`` and ``wb_clk`` logic asserts asynchronously and releases through
+``fdm_rst_sync``; the stream domains assert and release on an ``s_clk`` edge. No
+sequencing between the resets is required, with one input rule: ``aresetn`` is held low
+for at least four ``wb_clk`` cycles. ``s_rstn[i]`` and ``wb_rstn`` may be of any width
+the cell library accepts. Reset the stream source together with ``s_rstn[i]``. After any
+reset, software waits for CTRL.soft_reset = 0 (:doc:`programming`). Details are in the
+specification's *Resets* section.
+
+Crossing constraints
+--------------------
+
+``syn/fdm.sdc`` carries them:
+
+* One clock per port: ``aclk``, ``wb_clk`` and ``s_clk<i>`` for every channel, with input
+  and output delays of 30 % of the period on every port, each against its own domain's
+  clock.
+* The domains are one asynchronous clock group with ``-allow_paths``: the crossing paths
+  stay timed, where a plain asynchronous group would cut them.
+* Every path between two clocks is bounded by ``set_max_delay -ignore_clock_latency`` to
+  the shorter of the two periods. A gray pointer moves by one code step per source
+  cycle, so its bits must land within one source cycle to be sampled at most one step
+  apart; a payload read across (status and token FIFO entries, handshake bundles) must
+  settle within the destination cycle that uses it.
+* ``s_rstn[i]`` also feeds the control domain's level synchronizer straight from the
+  port, so its bound adds the port's input delay to the on-chip wire's.
+
+There are no false paths and no multicycle paths. Crossing synchronizers are
+``fdm_sync`` (two flops), ``fdm_hs_sync`` and ``fdm_rst_sync``; a flow that maps
+synchronizer cells replaces those wrappers.
+
+RAM wrapper
+-----------
+
+Every RAM is ``fdm_ram_1r1w``: one write port (``wclk_i``, ``we_i``, ``waddr_i``,
+``wdata_i``), one read port (``rclk_i``, ``re_i``, ``raddr_i``) with the data
+registered one cycle after ``re_i``; the clocks may differ, with no write mask and no
+reset of the contents.
+
+============================ ======================= ==================================
+instance                     robot-main              robot-min
+============================ ======================= ==================================
+packet FIFO, per channel     256 x 128, two clocks   128 x 64, two clocks
+completion packet info       256 x 192, ``aclk``     16 x 128 (flops)
+============================ ======================= ==================================
+
+With ``FDM_ASAP7_MACROS`` defined, arrays over 4,096 bits are tiled from ASAP7
+``fakeregfile_128x64`` (depth in 128s, width in 64s, a registered read select across
+deep tiles); otherwise the wrapper's own behavioural model is used. To map another
+memory compiler, add a branch beside ``gen_macro`` that instantiates its two-port
+macro with the same one-cycle read. The packet FIFO reads only rows published to the
+core through the gray pointer, so the crossing needs no same-address read-during-write
+behaviour; check ``fdm_cpl`` before choosing a macro whose same-address behaviour is
+undefined.
+
+Area and timing
+---------------
+
+Measured by the make targets, from the committed RTL and SDC:
+
+* ``make synth``: robot-main, stock OpenROAD flow synthesis for ASAP7, then OpenSTA at
+  the slow corner before placement (ideal clocks, no wire load);
+* ``make -f syn/pnr.mk`` (make pnr): robot-min through placement, routing and timing at the
+  slow and fast corners.
+
+============================== ============ ============
+figure                         robot-main   robot-min
+============================== ============ ============
+cells / area                   to be filled to be filled
+worst setup slack, per clock   to be filled to be filled
+worst hold slack               --           to be filled
+routed, DRC clean              --           to be filled
+============================== ============ ============
