@@ -6,7 +6,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test elab doc synth clean
+.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test elab doc synth pnr clean
 
 all: lint test elab
 
@@ -78,9 +78,13 @@ elab:
 doc:
 	$(PYTHON) -m sphinx -W --keep-going -b html -q doc $(BUILD)/doc
 
-# Synthesis and static timing of robot-main for ASAP7 (outside the per-landing CI).
+# Synthesis and static timing of both configurations for ASAP7 (outside the per-landing CI).
 synth:
 	$(MAKE) -f syn/synth.mk
+
+# Layout of robot-min through detailed routing and its sign-off report (hours; outside CI).
+pnr:
+	$(MAKE) -f syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

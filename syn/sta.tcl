@@ -1,7 +1,8 @@
 # OpenSTA setup timing of the synthesized netlist at the ASAP7 slow corner: ideal clocks,
 # no wire load, before placement. Writes $REPORT and one SYNTH line per path group.
 set report $::env(REPORT)
-set cfg    main
+set cfg    $::env(FDM_CFG)
+set top    $::env(FDM_TOP)
 set top_n  10
 
 sta::suppress_msg 1212 ;# ASAP7 Liberty: timing group on an output port, harmless
@@ -9,7 +10,7 @@ foreach lib $::env(LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design fdm_top
+link_design $top
 read_sdc $::env(SDC)
 
 # Reset nets are unbuffered until placement, so only data pins are timed here.
@@ -52,8 +53,8 @@ proc path_row {path_end} {
 set stat_file [open $::env(STAT)]
 set stat [read $stat_file]
 close $stat_file
-if {![regexp {Chip area for module '\\?fdm_top':\s*([0-9.]+)} $stat -> area]} {
-  error "synth_stat: chip area of fdm_top missing"
+if {![regexp "Chip area for module '\\\\?$top':\\s*(\[0-9.\]+)" $stat -> area]} {
+  error "synth_stat: chip area of $top missing"
 }
 set cells  [llength [get_cells *]]
 set macros [llength [get_cells -filter "ref_name == fakeregfile_128x64" *]]
@@ -62,7 +63,7 @@ if {$cells == 0 || $macros == 0} {
 }
 
 set out [open $report w]
-puts $out "Fafnir-DMA robot-main, ASAP7 RVT slow corner (SS 0.63 V 100 C), OpenSTA setup"
+puts $out "Fafnir-DMA robot-$cfg, ASAP7 RVT slow corner (SS 0.63 V 100 C), OpenSTA setup"
 puts $out "Synthesized netlist, ideal clocks, no wire load, before placement; data pins only."
 puts $out "Macros: fakeregfile_128x64 Liberty (its only corner)."
 puts $out "cells $cells  area $area um2  macros $macros"
