@@ -6,7 +6,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test elab doc synth pnr clean
+.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test elab doc synth pnr gl clean
 
 all: lint test elab
 
@@ -85,6 +85,17 @@ synth:
 # Layout of robot-min through detailed routing and its sign-off report (hours; outside CI).
 pnr:
 	$(MAKE) -f syn/pnr.mk
+
+# Gate-level smoke test of robot-min's synthesized netlist in Icarus (outside CI). The
+# netlist is remade when missing or older than the RTL or the synthesis setup.
+GL_NETLIST ?= $(BUILD)/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v
+RTL_SRCS   := $(filter-out +incdir%,$(shell cat $(RTL_F))) $(wildcard rtl/*.svh)
+
+$(BUILD)/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v: $(RTL_SRCS) syn/config.mk
+	$(MAKE) -f syn/synth.mk netlist-min
+
+gl: $(GL_NETLIST)
+	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) dv/gl/run_gl.py $(GL_NETLIST)
 
 clean:
 	rm -rf $(BUILD)

@@ -259,6 +259,7 @@ class FdmEnv:
         cocotb.log.info("cfg=%s s_clk=%s", self.cfg.name, self.s_clk)
 
         self.mem = FdmMemory(dut, self.cfg, dut.aclk, dut.aresetn, self.seed)
+        self.mem.hold_reset(True)   # until the release below
         args = self.mem_args
         self.mem.set_latency(b=args.get("b_latency"), r=args.get("r_latency"))
         self.mem.set_backpressure(aw=args.get("aw_stall", 0.0), w=args.get("w_stall", 0.0),
@@ -273,6 +274,9 @@ class FdmEnv:
             else:
                 bus = AxiStreamBus.from_prefix(dut, f"s{ch}_axis")
                 self.sources[ch] = AxiStreamSource(bus, clk, rst, reset_active_level=False)
+                # it sees s_rstn only from its next edge: idle until the release, as TREADY
+                # may be X while the synchronously asserted reset takes effect
+                self.sources[ch].assert_reset(True)
                 self.sources[ch].log.setLevel(logging.WARNING)   # one INFO line per frame otherwise
             self.monitors[ch] = StreamMonitor(
                 dut, ch, clk, self._on_packet,
@@ -284,8 +288,11 @@ class FdmEnv:
         await Timer(int(self.slowest_ns() * 6), unit="ns")
         dut.aresetn.value = 1
         dut.wb_rstn.value = 1
+        self.mem.hold_reset(False)
         for ch in range(self.cfg.num_ch):
             getattr(dut, f"s{ch}_rstn").value = 1
+            if isinstance(self.sources[ch], AxiStreamSource):
+                self.sources[ch].assert_reset(False)
         await Timer(int(self.slowest_ns() * 6), unit="ns")
         # Software waits for CTRL.soft_reset = 0 after a reset before TAIL and enable.
         for ch in range(self.cfg.num_ch):

@@ -236,6 +236,14 @@ class FdmMemory:
                 channel.clear_pause_generator()
                 channel.pause = False
 
+    def hold_reset(self, held):
+        """Keep AxiRam's channels idle while held. AxiRam sees aresetn only from its next
+        edge, so one made during a reset would sample outputs that may still be X."""
+        wr, rd = self.ram.write_if, self.ram.read_if
+        for part in (wr, rd, wr.aw_channel, wr.w_channel, wr.b_channel, rd.ar_channel,
+                     rd.r_channel):
+            part.assert_reset(held)
+
     def _pauses(self, prob):
         rng = random.Random(self.rng.getrandbits(32))
         while True:
