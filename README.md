@@ -70,6 +70,9 @@ make lint test elab
 - `make elab`: Yosys `read_slang` on both configurations; fails on any latch,
   combinational loop, undriven or multiply driven net.
 - `make synth`: synthesis of robot-main for ASAP7 and OpenSTA (outside CI).
+- `make gl`: robot-min's synthesized netlist in Icarus, zero delay and started from X,
+  under one cocotb top-level test (`dv/tests/gl_smoke.py`); resynthesizes first when the
+  netlist is missing or older than the RTL (outside CI).
 
 Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` checks for them.
 
@@ -88,6 +91,7 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run | 7 min 48 s | | aim 10 min | `.ci/run` |
 | cells / area / fakeregfile_128x64 macros | 178,192 / 36,565 um^2 / 38 | not run | - | `make synth` |
 | worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.757 / +3.019 / +6.087 / +0.773 ns | not run | >= 0 | `make synth` |
+| gate-level smoke test of the synthesized netlist from X (Icarus, zero delay): control outputs known after reset, DECERR halt, soft reset, re-arm, model check | not run | pass, 222 s | pass | `make gl` |
 
 The benchmark lines are printed as `BENCH ...` and the synthesis summary as `SYNTH ...`;
 a benchmark that misses its target fails.
@@ -109,10 +113,9 @@ One line each: what, and why it stands.
   ideal clocks and no wire load (aclk +0.757 ns at 21 logic levels); placement,
   routing, hold, the fast corner and recovery/removal were not run, robot-min was not
   synthesized, and the fakeregfile macro library has one (typical) corner only.
-- Coverage, formal proofs, mutants and a gate-level run of the synthesized netlist have
-  no make target yet; the test plan's cover points are written as `cover property` in the
-  RTL, but which of them the suite hits is not measured (a scratch coverage run of two
-  modules hit 12 of 30).
+- Coverage, formal proofs and mutants have no make target yet; the test plan's cover
+  points are written as `cover property` in the RTL, but which of them the suite hits is
+  not measured (a scratch coverage run of two modules hit 12 of 30).
 - The completion unit's packet-info store holds 2 x write-slots packets per channel; the
   bound is asserted (`a_pkt_no_overflow`), not proven.
 - WRR weights are exact only while write slots or W are the bottleneck: other channels
