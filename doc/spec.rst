@@ -746,8 +746,8 @@ reset only from its next edge, so ``FdmEnv`` holds the stream sources and the AX
 idle until the release.
 
 Result: pass; every control output known at and after the release, and no X on any
-AXI or Wishbone output in the window. 9.6 us simulated in 222 s (Icarus build 7 s, one
-core, on a machine shared with a layout run).
+AXI or Wishbone output in the window. 9.6 us simulated in 212 s, Icarus build 8 s,
+``make gl`` 3 min 41 s on one core (a machine shared with a layout run).
 
 Seen to fail: the reset taken off ``fdm_desc``'s ``ar_valid_q`` in a scratch copy of the
 RTL and resynthesized (the X check: ``m_axi_arvalid`` X at the release); WDATA bit 5

@@ -91,7 +91,7 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run | 7 min 48 s | | aim 10 min | `.ci/run` |
 | cells / area / fakeregfile_128x64 macros | 178,192 / 36,565 um^2 / 38 | not run | - | `make synth` |
 | worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.757 / +3.019 / +6.087 / +0.773 ns | not run | >= 0 | `make synth` |
-| gate-level smoke test of the synthesized netlist from X (Icarus, zero delay): control outputs known after reset, DECERR halt, soft reset, re-arm, model check | not run | pass, 222 s | pass | `make gl` |
+| gate-level smoke test of the synthesized netlist from X (Icarus, zero delay): control outputs known after reset, DECERR halt, soft reset, re-arm, model check | not run | pass, 3 min 41 s | pass | `make gl` |
 
 The benchmark lines are printed as `BENCH ...` and the synthesis summary as `SYNTH ...`;
 a benchmark that misses its target fails.
