@@ -45,15 +45,15 @@ module fdm_burst_size
   localparam int unsigned PageBeats = 1 << PageBits;
   localparam int unsigned Rows = 1 << RowBits;
   localparam int unsigned AxiMaxBeats = 256;  // AWLEN is 8 bits
-  localparam int unsigned CandMaxPr = (PageBeats > Rows) ? PageBeats : Rows;
-  localparam int unsigned CandMax = (CandMaxPr > AxiMaxBeats) ? CandMaxPr : AxiMaxBeats;
-  localparam int unsigned CandBits = $clog2(CandMax + 1);
+  localparam int unsigned PageOrRows = (PageBeats > Rows) ? PageBeats : Rows;
+  localparam int unsigned LimitMax = (PageOrRows > AxiMaxBeats) ? PageOrRows : AxiMaxBeats;
+  localparam int unsigned LimitBits = $clog2(LimitMax + 1);
   localparam int unsigned BufRowBits = LenBits + 1 - OffBits;
   localparam int unsigned PageNumBits = BeatAddrBits - PageBits;  // 4 KiB page number
-  localparam int unsigned BufHiBits = BufRowBits - CandBits;
+  localparam int unsigned BufHiBits = BufRowBits - LimitBits;
 
-  typedef logic [CandBits-1:0] cand_t;
-  localparam cand_t CandSat = '1;  // "no limit": above every real candidate
+  typedef logic [LimitBits-1:0] limit_t;
+  localparam limit_t NoLimit = '1;  // "no limit": above every real limit
 
   // Bytes at and above the start offset.
   function automatic logic [BeatBytes-1:0] strb_from(logic [OffBits-1:0] off);
@@ -68,133 +68,134 @@ module fdm_burst_size
   // ---------------------------------------------------------------------------
   // Channel state
   // ---------------------------------------------------------------------------
-  logic                    act_q;  // a buffer is loaded
+  logic                    buf_loaded_q;  // a buffer is loaded
   logic                    first_q;  // next burst is the packet's first
-  logic [BeatAddrBits-1:0] cur_q;  // beat address of the next burst
+  logic [BeatAddrBits-1:0] cursor_q;  // beat address of the next burst
   logic [  BufRowBits-1:0] buf_left_q;  // buffer rows not yet granted
   logic [     OffBits-1:0] off_q;  // start offset of the buffer and packet
   logic [   BeatBytes-1:0] buf_strb_q;  // mask of the buffer's last beat
-  logic [     PtrBits-1:0] g_q;  // rows granted
-  logic [     PtrBits-1:0] fr_q;  // rows freed
-  logic [     PtrBits-1:0] pub_q;  // published rows, registered locally
+  logic [     PtrBits-1:0] granted_q;  // rows granted
+  logic [     PtrBits-1:0] freed_q;  // rows freed
+  logic [     PtrBits-1:0] published_q;  // published rows, registered locally
   logic                    hd_pop_q;
   logic                    st_pop_q;
-  logic                    disc_free_q;
+  logic                    discard_free_q;
   logic                    round_pend_q;  // buffer rows still lack the rounding
-  logic [             1:0] round_q;  // partial rows at the buffer's ends, 0..2
+  logic [             1:0] round_rows_q;  // partial rows at the buffer's ends, 0..2
 
   logic                    may_grant;
   logic                    halted;
-  logic                    st_vis;
+  logic                    st_visible;
   logic                    load;
-  logic                    disc_pop;
-  logic                    disc_step;
+  logic                    discard_pop;
+  logic                    discard_step;
   logic                    change;
 
   // A flop, so no state decode sits in front of the arbiter.
   assign may_grant = active_i;
   assign halted = (state_i == StHalted);
   // A popped entry is gone from the cycle after the pulse; mask it for the pulse cycle.
-  assign st_vis = st_valid_i && !st_pop_q;
+  assign st_visible = st_valid_i && !st_pop_q;
   // The descriptor unit shows the next slot from the cycle after the pop at the earliest.
-  assign load = may_grant && !act_q && hd_valid_i && !hd_pop_q;
+  assign load = may_grant && !buf_loaded_q && hd_valid_i && !hd_pop_q;
   // HALTED: once W has read every granted row, drop published rows and status entries.
-  assign disc_pop = halted && st_vis && (g_q == st_end_i);
-  assign disc_step = halted && !disc_pop && (fr_q == g_q) && (pub_q != g_q);
+  assign discard_pop = halted && st_visible && (granted_q == st_end_i);
+  assign discard_step = halted && !discard_pop && (freed_q == granted_q) &&
+      (published_q != granted_q);
   // Anything that moves the sized state restarts the sizing pipeline.
-  assign change = grant_i || load || round_pend_q || disc_step || flush_i;
+  assign change = grant_i || load || round_pend_q || discard_step || flush_i;
 
-  assign free_en_o = w_read_i || disc_free_q;
+  assign free_en_o = w_read_i || discard_free_q;
   assign hd_pop_o = hd_pop_q;
   assign st_pop_o = st_pop_q;
 
   // Buffer rows ceil((off + len) / B): the whole rows of len at the claim, plus 0..2 for
   // the partial rows at its ends one cycle later, so no wide add follows the slot mux.
-  logic [        1:0] round_c;
+  logic [        1:0] round_rows_c;
   logic [OffBits-1:0] buf_end_off;
 
-  assign round_c = 2'(((OffBits + 2)'(hd_addr_i[OffBits-1:0]) +
+  assign round_rows_c = 2'(((OffBits + 2)'(hd_addr_i[OffBits-1:0]) +
       (OffBits + 2)'(hd_len_i[OffBits-1:0]) + (OffBits + 2)'(BeatBytes - 1)) >> OffBits);
   assign buf_end_off = hd_addr_i[OffBits-1:0] + hd_len_i[OffBits-1:0];
 
   // Sizing outputs, registered in stage 2 below.
   logic                    req_q;
-  logic [   BeatsBits-1:0] n_q;
+  logic [   BeatsBits-1:0] beats_q;
   logic                    last_q;
   logic                    buf_last_q;
   logic [   BeatBytes-1:0] strb_first_q;
   logic [   BeatBytes-1:0] strb_last_q;
   logic [   BeatBytes-1:0] data_strb_q;
-  // State after the sized burst, registered beside n_q so that the grant only selects it.
+  // State after the sized burst, registered beside beats_q so that the grant only selects it.
   // The sizing pipeline restarts on every change, so these are current while req_q is high.
-  logic [BeatAddrBits-1:0] cur_next_q;
+  logic [BeatAddrBits-1:0] cursor_next_q;
   logic [  BufRowBits-1:0] buf_left_next_q;
-  logic [     PtrBits-1:0] g_next_q;
+  logic [     PtrBits-1:0] granted_next_q;
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
-      act_q        <= 1'b0;
-      first_q      <= 1'b0;
-      g_q          <= '0;
-      fr_q         <= '0;
-      pub_q        <= '0;
-      hd_pop_q     <= 1'b0;
-      st_pop_q     <= 1'b0;
-      disc_free_q  <= 1'b0;
-      round_pend_q <= 1'b0;
+      buf_loaded_q   <= 1'b0;
+      first_q        <= 1'b0;
+      granted_q      <= '0;
+      freed_q        <= '0;
+      published_q    <= '0;
+      hd_pop_q       <= 1'b0;
+      st_pop_q       <= 1'b0;
+      discard_free_q <= 1'b0;
+      round_pend_q   <= 1'b0;
     end else if (flush_i) begin
-      act_q        <= 1'b0;
-      first_q      <= 1'b0;
-      g_q          <= '0;
-      fr_q         <= '0;
-      pub_q        <= '0;
-      hd_pop_q     <= 1'b0;
-      st_pop_q     <= 1'b0;
-      disc_free_q  <= 1'b0;
-      round_pend_q <= 1'b0;
+      buf_loaded_q   <= 1'b0;
+      first_q        <= 1'b0;
+      granted_q      <= '0;
+      freed_q        <= '0;
+      published_q    <= '0;
+      hd_pop_q       <= 1'b0;
+      st_pop_q       <= 1'b0;
+      discard_free_q <= 1'b0;
+      round_pend_q   <= 1'b0;
     end else begin
-      pub_q        <= pub_ptr_i;
-      hd_pop_q     <= 1'b0;
-      st_pop_q     <= disc_pop;
-      disc_free_q  <= disc_step;
-      round_pend_q <= load;
+      published_q    <= pub_ptr_i;
+      hd_pop_q       <= 1'b0;
+      st_pop_q       <= discard_pop;
+      discard_free_q <= discard_step;
+      round_pend_q   <= load;
       if (load) begin
-        act_q   <= 1'b1;
+        buf_loaded_q <= 1'b1;
         first_q <= 1'b1;
       end
       if (grant_i) begin
-        g_q     <= g_next_q;
-        first_q <= 1'b0;
+        granted_q <= granted_next_q;
+        first_q   <= 1'b0;
         if (last_q) begin
-          act_q    <= 1'b0;
+          buf_loaded_q    <= 1'b0;
           hd_pop_q <= 1'b1;
           st_pop_q <= 1'b1;
         end
-      end else if (disc_step) begin
-        g_q <= g_q + 1'b1;
+      end else if (discard_step) begin
+        granted_q <= granted_q + 1'b1;
       end
-      if (free_en_o) fr_q <= fr_q + 1'b1;
+      if (free_en_o) freed_q <= freed_q + 1'b1;
     end
   end
 
   // Cursor and buffer rows: loaded from the slot without an add, then only selected.
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
-      cur_q      <= '0;
-      buf_left_q <= '0;
-      off_q      <= '0;
-      buf_strb_q <= '0;
-      round_q    <= '0;
+      cursor_q     <= '0;
+      buf_left_q   <= '0;
+      off_q        <= '0;
+      buf_strb_q   <= '0;
+      round_rows_q <= '0;
     end else if (load) begin
-      cur_q      <= hd_addr_i[Cfg.AddrBits-1:OffBits];
-      buf_left_q <= BufRowBits'(hd_len_i[LenBits-1:OffBits]);
-      off_q      <= hd_addr_i[OffBits-1:0];
-      buf_strb_q <= strb_below(buf_end_off);
-      round_q    <= round_c;
+      cursor_q     <= hd_addr_i[Cfg.AddrBits-1:OffBits];
+      buf_left_q   <= BufRowBits'(hd_len_i[LenBits-1:OffBits]);
+      off_q        <= hd_addr_i[OffBits-1:0];
+      buf_strb_q   <= strb_below(buf_end_off);
+      round_rows_q <= round_rows_c;
     end else if (round_pend_q) begin
-      buf_left_q <= buf_left_q + BufRowBits'(round_q);
+      buf_left_q <= buf_left_q + BufRowBits'(round_rows_q);
     end else if (grant_i) begin
-      cur_q      <= cur_next_q;
+      cursor_q   <= cursor_next_q;
       buf_left_q <= buf_left_next_q;
     end
   end
@@ -202,44 +203,44 @@ module fdm_burst_size
   // ---------------------------------------------------------------------------
   // Stage 1: the four limits and the usable rows
   // ---------------------------------------------------------------------------
-  logic  [PtrBits-1:0] avail;
-  logic  [PtrBits-1:0] avail_less1;
-  logic  [PtrBits-1:0] pkt_rows;
-  cand_t               max_c;
-  cand_t               page_c;
-  cand_t               buf_c;
-  cand_t               pkt_c;
-  cand_t               use_c;
-  logic                nz_c;
+  logic   [PtrBits-1:0] avail;
+  logic   [PtrBits-1:0] avail_less1;
+  logic   [PtrBits-1:0] pkt_rows;
+  limit_t               max_limit;
+  limit_t               page_limit;
+  limit_t               buf_limit;
+  limit_t               pkt_limit;
+  limit_t               usable_c;
+  logic                 rows_left_c;
 
-  assign avail = pub_q - g_q;
-  assign avail_less1 = pub_q + ~g_q;
-  assign pkt_rows = st_end_i - g_q;
+  assign avail = published_q - granted_q;
+  assign avail_less1 = published_q + ~granted_q;
+  assign pkt_rows = st_end_i - granted_q;
 
   always_comb begin
-    if (max_beats_i == '0) max_c = cand_t'(1);
-    else if (max_beats_i > BeatsBits'(AxiMaxBeats)) max_c = cand_t'(AxiMaxBeats);
-    else max_c = cand_t'(max_beats_i);
-    page_c = cand_t'(PageBeats) - cand_t'(cur_q[PageBits-1:0]);
-    buf_c  = (buf_left_q > BufRowBits'(CandSat)) ? CandSat : cand_t'(buf_left_q);
-    pkt_c  = st_vis ? cand_t'(pkt_rows) : CandSat;
+    if (max_beats_i == '0) max_limit = limit_t'(1);
+    else if (max_beats_i > BeatsBits'(AxiMaxBeats)) max_limit = limit_t'(AxiMaxBeats);
+    else max_limit = limit_t'(max_beats_i);
+    page_limit = limit_t'(PageBeats) - limit_t'(cursor_q[PageBits-1:0]);
+    buf_limit  = (buf_left_q > BufRowBits'(NoLimit)) ? NoLimit : limit_t'(buf_left_q);
+    pkt_limit  = st_visible ? limit_t'(pkt_rows) : NoLimit;
     // Without the status only rows followed by another published row are full rows
     // of this packet.
-    if (st_vis) use_c = cand_t'(avail);
-    else if (avail == '0) use_c = '0;
-    else use_c = cand_t'(avail_less1);
-    nz_c = (buf_left_q != '0) && (!st_vis || (pkt_rows != '0));
+    if (st_visible) usable_c = limit_t'(avail);
+    else if (avail == '0) usable_c = '0;
+    else usable_c = limit_t'(avail_less1);
+    rows_left_c = (buf_left_q != '0) && (!st_visible || (pkt_rows != '0));
   end
 
-  logic                  s1_valid_q;
-  logic                  s1_vis_q;
-  logic                  s1_nz_q;
-  cand_t                 s1_max_q;
-  cand_t                 s1_page_q;
-  cand_t                 s1_buf_q;
-  cand_t                 s1_pkt_q;
-  cand_t                 s1_use_q;
-  logic  [BeatBytes-1:0] s1_pkt_strb_q;
+  logic                   s1_valid_q;
+  logic                   s1_visible_q;
+  logic                   s1_rows_left_q;
+  limit_t                 s1_max_q;
+  limit_t                 s1_page_q;
+  limit_t                 s1_buf_q;
+  limit_t                 s1_pkt_q;
+  limit_t                 s1_usable_q;
+  logic   [BeatBytes-1:0] s1_pkt_strb_q;
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) s1_valid_q <= 1'b0;
@@ -247,61 +248,61 @@ module fdm_burst_size
   end
 
   always_ff @(posedge aclk_i) begin
-    s1_vis_q      <= st_vis;
-    s1_nz_q       <= nz_c;
-    s1_max_q      <= max_c;
-    s1_page_q     <= page_c;
-    s1_buf_q      <= buf_c;
-    s1_pkt_q      <= pkt_c;
-    s1_use_q      <= use_c;
-    s1_pkt_strb_q <= strb_below(off_q + st_bytes_i[OffBits-1:0]);
+    s1_visible_q   <= st_visible;
+    s1_rows_left_q <= rows_left_c;
+    s1_max_q       <= max_limit;
+    s1_page_q      <= page_limit;
+    s1_buf_q       <= buf_limit;
+    s1_pkt_q       <= pkt_limit;
+    s1_usable_q    <= usable_c;
+    s1_pkt_strb_q  <= strb_below(off_q + st_bytes_i[OffBits-1:0]);
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2: n = min of the limits; requests when n fits the usable rows
   // ---------------------------------------------------------------------------
-  cand_t                    min_page;
-  cand_t                    min_rows;
-  cand_t                    n_c;
-  logic                     fits;
-  logic                     pkt_last_c;
-  logic                     buf_last_c;
-  logic                     req_c;
+  limit_t                    min_page;
+  limit_t                    min_rows;
+  limit_t                    beats_c;
+  logic                      fits;
+  logic                      pkt_last_c;
+  logic                      buf_last_c;
+  logic                      req_c;
 
   // A burst never crosses 4 KiB, so the cursor add is page-wide, and the burst reaches the
   // page end exactly when the page limit is the min: then the page number, incremented
   // beside the min, is taken. Buffer rows: a narrow subtract whose borrow picks the
   // decremented upper part.
-  logic                     page_end_c;
-  logic  [    PageBits-1:0] page_sum;
-  logic  [ PageNumBits-1:0] page_num_inc;
-  logic  [      CandBits:0] buf_lo_diff;
-  logic  [   BufHiBits-1:0] buf_hi_dec;
-  logic  [BeatAddrBits-1:0] cur_next_c;
-  logic  [  BufRowBits-1:0] buf_left_next_c;
+  logic                      page_end_c;
+  logic   [    PageBits-1:0] page_sum;
+  logic   [ PageNumBits-1:0] page_num_inc;
+  logic   [     LimitBits:0] buf_lo_diff;
+  logic   [   BufHiBits-1:0] buf_hi_dec;
+  logic   [BeatAddrBits-1:0] cursor_next_c;
+  logic   [  BufRowBits-1:0] buf_left_next_c;
 
   always_comb begin
     min_page = (s1_max_q < s1_page_q) ? s1_max_q : s1_page_q;
     min_rows = (s1_buf_q < s1_pkt_q) ? s1_buf_q : s1_pkt_q;
-    n_c = (min_page < min_rows) ? min_page : min_rows;
+    beats_c = (min_page < min_rows) ? min_page : min_rows;
     // min(...) <= usable, as four compares side by side
-    fits = (s1_max_q <= s1_use_q) || (s1_page_q <= s1_use_q) || (s1_buf_q <= s1_use_q) ||
-        (s1_pkt_q <= s1_use_q);
-    pkt_last_c = s1_vis_q && (s1_pkt_q <= s1_max_q) && (s1_pkt_q <= s1_page_q) &&
+    fits = (s1_max_q <= s1_usable_q) || (s1_page_q <= s1_usable_q) || (s1_buf_q <= s1_usable_q) ||
+        (s1_pkt_q <= s1_usable_q);
+    pkt_last_c = s1_visible_q && (s1_pkt_q <= s1_max_q) && (s1_pkt_q <= s1_page_q) &&
         (s1_pkt_q <= s1_buf_q);
     buf_last_c = (s1_buf_q <= s1_max_q) && (s1_buf_q <= s1_page_q) && (s1_buf_q <= s1_pkt_q);
-    req_c = s1_valid_q && !change && act_q && s1_nz_q && fits;
+    req_c = s1_valid_q && !change && buf_loaded_q && s1_rows_left_q && fits;
 
     page_end_c = (s1_page_q <= s1_max_q) && (s1_page_q <= s1_buf_q) && (s1_page_q <= s1_pkt_q);
-    page_sum = cur_q[PageBits-1:0] + PageBits'(n_c);
-    page_num_inc = cur_q[BeatAddrBits-1:PageBits] + 1'b1;
-    cur_next_c = page_end_c ? {page_num_inc, PageBits'(0)} :
-        {cur_q[BeatAddrBits-1:PageBits], page_sum};
-    buf_lo_diff = {1'b0, buf_left_q[CandBits-1:0]} - {1'b0, n_c};
-    buf_hi_dec = buf_left_q[BufRowBits-1:CandBits] - 1'b1;
+    page_sum = cursor_q[PageBits-1:0] + PageBits'(beats_c);
+    page_num_inc = cursor_q[BeatAddrBits-1:PageBits] + 1'b1;
+    cursor_next_c = page_end_c ? {page_num_inc, PageBits'(0)} :
+        {cursor_q[BeatAddrBits-1:PageBits], page_sum};
+    buf_lo_diff = {1'b0, buf_left_q[LimitBits-1:0]} - {1'b0, beats_c};
+    buf_hi_dec = buf_left_q[BufRowBits-1:LimitBits] - 1'b1;
     buf_left_next_c = {
-      buf_lo_diff[CandBits] ? buf_hi_dec : buf_left_q[BufRowBits-1:CandBits],
-      buf_lo_diff[CandBits-1:0]
+      buf_lo_diff[LimitBits] ? buf_hi_dec : buf_left_q[BufRowBits-1:LimitBits],
+      buf_lo_diff[LimitBits-1:0]
     };
   end
 
@@ -311,10 +312,10 @@ module fdm_burst_size
   end
 
   always_ff @(posedge aclk_i) begin
-    n_q             <= BeatsBits'(n_c);
-    cur_next_q      <= cur_next_c;
+    beats_q         <= BeatsBits'(beats_c);
+    cursor_next_q   <= cursor_next_c;
     buf_left_next_q <= buf_left_next_c;
-    g_next_q        <= g_q + PtrBits'(n_c);
+    granted_next_q  <= granted_q + PtrBits'(beats_c);
     last_q          <= pkt_last_c;
     buf_last_q      <= buf_last_c;
     // The packet starts at the buffer's start, so this mask also clamps the buffer start.
@@ -325,9 +326,9 @@ module fdm_burst_size
   end
 
   assign req_o        = req_q && may_grant && !flush_i;
-  assign beat_addr_o  = cur_q;
-  assign beats_o      = n_q;
-  assign row_o        = g_q[RowBits-1:0];
+  assign beat_addr_o  = cursor_q;
+  assign beats_o      = beats_q;
+  assign row_o        = granted_q[RowBits-1:0];
   assign strb_first_o = strb_first_q;
   assign strb_last_o  = strb_last_q;
   assign last_o       = last_q;
@@ -347,7 +348,7 @@ module fdm_burst_size
     if (load) begin
       chk_lo_byte <= {1'b0, hd_addr_i};
       chk_hi_byte <= {1'b0, hd_addr_i} + (Cfg.AddrBits + 1)'(hd_len_i);
-      chk_start_q <= g_q;
+      chk_start_q <= granted_q;
       chk_buf_rows_q <= BufRowBits'(({1'b0, hd_len_i} + (LenBits + 1)'(hd_addr_i[OffBits-1:0]) +
           (LenBits + 1)'(BeatBytes - 1)) >> OffBits);
     end
@@ -357,26 +358,27 @@ module fdm_burst_size
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) grant_i |-> req_o);
   a_g_le_pub :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni || flush_i)
-    (pub_ptr_i - g_q) <= PtrBits'(Rows));
+    (pub_ptr_i - granted_q) <= PtrBits'(Rows));
   a_fr_le_g :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni || flush_i)
-    (g_q - fr_q) <= PtrBits'(Rows));
+    (granted_q - freed_q) <= PtrBits'(Rows));
   a_free_once :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(w_read_i && disc_free_q));
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(w_read_i && discard_free_q));
   a_n_nonzero :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    grant_i |-> n_q != '0 && n_q <= BeatsBits'(AxiMaxBeats));
+    grant_i |-> beats_q != '0 && beats_q <= BeatsBits'(AxiMaxBeats));
   // No burst crosses 4 KiB.
   a_no_4k_cross :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    grant_i |-> (PageBits + 1)'(cur_q[PageBits-1:0]) + (PageBits + 1)'(n_q) <=
+    grant_i |-> (PageBits + 1)'(cursor_q[PageBits-1:0]) + (PageBits + 1)'(beats_q) <=
         (PageBits + 1)'(PageBeats));
   // Every burst lies inside its buffer, both ends (R10).
   a_in_buffer :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    grant_i |-> cur_q >= BeatAddrBits'(chk_lo_byte >> OffBits) &&
-        {1'b0, cur_q + BeatAddrBits'(n_q), OffBits'(0)} <= chk_hi_byte + (Cfg.AddrBits + 1)'(BeatBytes - 1) &&
-        BufRowBits'(n_q) <= buf_left_q);
+    grant_i |-> cursor_q >= BeatAddrBits'(chk_lo_byte >> OffBits) &&
+        {1'b0, cursor_q + BeatAddrBits'(beats_q), OffBits'(0)} <=
+        chk_hi_byte + (Cfg.AddrBits + 1)'(BeatBytes - 1) &&
+        BufRowBits'(beats_q) <= buf_left_q);
   a_strb_in_buffer :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     grant_i |-> (data_strb_q & ~(buf_last_q ? buf_strb_q : '1)) == '0);
@@ -386,20 +388,23 @@ module fdm_burst_size
   // The status end row matches its byte count: ceil((off + bytes) / B) rows.
   a_pkt_end :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    grant_i && last_q |-> st_vis && g_q + PtrBits'(n_q) == st_end_i &&
+    grant_i && last_q |-> st_visible && granted_q + PtrBits'(beats_q) == st_end_i &&
         st_end_i == chk_start_q + PtrBits'(chk_pkt_bytes >> OffBits));
   a_n_fits :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) req_c |-> n_c <= cand_t'(AxiMaxBeats));
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    req_c |-> beats_c <= limit_t'(AxiMaxBeats));
   // The registered sums match the state the grant advances.
   a_next_state :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    grant_i |-> cur_next_q == cur_q + BeatAddrBits'(n_q) &&
-        buf_left_next_q == buf_left_q - BufRowBits'(n_q) && g_next_q == g_q + PtrBits'(n_q));
+    grant_i |-> cursor_next_q == cursor_q + BeatAddrBits'(beats_q) &&
+        buf_left_next_q == buf_left_q - BufRowBits'(beats_q) &&
+        granted_next_q == granted_q + PtrBits'(beats_q));
   a_buf_rows :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni || flush_i)
     round_pend_q |=> buf_left_q == chk_buf_rows_q);
   a_hd_pop_valid :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) grant_i |-> act_q && hd_valid_i);
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    grant_i |-> buf_loaded_q && hd_valid_i);
 
   // The page limit alone set n: below MAX_BURST, buffer rows and packet rows.
   c_page_split :
@@ -408,13 +413,13 @@ module fdm_burst_size
   ));
   c_one_beat_masks :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    grant_i && (n_q == BeatsBits'(1)) && (strb_first_q != '1) && (strb_last_q != '1));
+    grant_i && (beats_q == BeatsBits'(1)) && (strb_first_q != '1) && (strb_last_q != '1));
   // The packet filled its buffer, so the buffer's end bounds the last burst.
   c_buf_end_clamp :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
     grant_i && buf_last_q && (st_bytes_i == hd_len_i));
   c_halt_discard :
-  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) disc_step || disc_pop);
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) discard_step || discard_pop);
 `endif
 
 endmodule
