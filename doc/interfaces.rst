@@ -139,8 +139,8 @@ Record request, fdm_cpl -> fdm_burst: ``rec_valid/rec_ready`` with
 ``rec_ch``, ``rec_addr`` (16-byte aligned) and ``rec_data`` (128 bits:
 [63:0] time stamp, [95:64] bytes, [127:96] status word). The handshake is the
 grant: the record takes the slot its packet's last data B handed it, no new one,
-so ``rec_ready`` is tied high; it enters the W order queue and on 64-bit data is
-a two-beat burst, low half first.
+so ``rec_ready`` is tied high (``fdm_cpl`` asserts it for every request); it enters
+the W order queue and on 64-bit data is a two-beat burst, low half first.
 
 Tags, fdm_burst -> fdm_cpl: one ``tag_valid`` pulse per grant, data or record,
 in grant order (= AW order), within a cycle of the grant. ``tag_rec`` marks a
@@ -157,10 +157,13 @@ slot_hand        pulse per last data B that makes a record due (all OKAY,
                  RUNNING or PAUSED): the slot passes to the record and is freed
                  by the record's B; fdm_burst uses it in checks only
 slot_release     count (0..WrSlots) of handed slots freed without a record: the
-                 channel started DRAINING while the record was due, read or queued
+                 channel started DRAINING while the record was due or read
 ================ ============================================================
 
-A B with no tag outstanding on its ID frees nothing and sets ``unexp_b``.
+AW handshakes, bus -> fdm_cpl: ``aw_done`` (AWVALID and AWREADY) with AWID, registered
+in fdm_cpl. Per ID it counts AW handshakes minus Bs taken (0..WrSlots, flops); a B is
+taken, and pops its tag, only while that count is non-zero. Any other B, also one for a
+write whose tag is in but whose AW is held, frees nothing and sets ``unexp_b``.
 
 Channel state (fdm_cpl, aclk)
 -----------------------------

@@ -191,8 +191,10 @@ registered count). Records are granted ahead of data. WSTRB is the first-beat ma
 AND the last-beat mask, the last also clamped to the buffer end.
 
 *Completion.* All writes of a channel share its AWID, so its Bs pop its tag FIFO in
-order. When the last data B of a packet returns and every B of the packet was
-OKAY, the record is built from the packet-info store at the slot's record address
+order. A tag enters at the grant, before its AW goes out, so a B is taken only while
+its ID has more AW handshakes than Bs taken (a flop count per ID); any other B, one for
+a write still held on AW included, is stray. When the last data B of a packet returns
+and every B of the packet was OKAY, the record is built from the packet-info store at the slot's record address
 and requested. HEAD advances only on an OKAY record B whose index equals HEAD.
 
 AXI master usage: AWID/ARID = channel, INCR, AxSIZE = bus width, AxLOCK, AxCACHE,
@@ -441,8 +443,9 @@ Containment rules
   (asserted in ``fdm_burst``).
 * Stream faults, descriptor faults and B or R errors halt or flag only their own
   channel; a HALTED channel discards so its FIFO cannot back up for ever.
-* A B or R on an ID with nothing outstanding is consumed, frees nothing and sets a
-  GLB_ERR bit; reads retire by beat count, and RLAST on the wrong beat is RD_LAST.
+* A B on an ID with no AW handshake left unanswered, or an R on an ID with no read
+  outstanding, is consumed, frees nothing and sets a GLB_ERR bit; reads retire by beat
+  count, and RLAST on the wrong beat is RD_LAST.
 * VALID and payload hold until READY on every master channel (asserted).
 
 Register map
@@ -469,8 +472,8 @@ offset name       access reset        fields
                                       a new event in the cycle of its clear wins
 0x014  IRQ_ENABLE RW     0            same bits; ``irq`` = OR of STATUS AND ENABLE, registered
 0x018  TIME_PRE   RW     0            [15:0] one coalescing tick every TIME_PRE + 1 ``wb_clk``
-0x01C  GLB_ERR    RO     0            [0] B on an ID with no write outstanding, [1] R on an ID
-                                      with no read outstanding; sticky until ``aresetn``
+0x01C  GLB_ERR    RO     0            [0] B on an ID with no AW handshake unanswered, [1] R on
+                                      an ID with no read outstanding; sticky until ``aresetn``
 ====== ========== ====== ============ ==========================================================
 
 Channel page
@@ -689,9 +692,10 @@ cover point                         unit               event                    
 ``c_err_in_drain``                  fdm_chctl          cause recorded after the drain began        exists
 ``c_drain_from_*``                  fdm_chctl          DRAINING entered from each of four states   exists
 ``c_head_wrap``                     fdm_chctl          HEAD 0xFFFF -> 0                            exists
-``c_rec_drop``                      fdm_cpl            record request dropped by ``rec_drop``      exists
+``c_rec_drop``                      fdm_cpl            record read dropped as it lands             exists
 ``c_all_rec_due``                   fdm_cpl            every channel has a record due (main)       exists
-``c_unexp_b``                       fdm_cpl            B with nothing outstanding                  exists
+``c_unexp_b``                       fdm_cpl            B with no AW handshake unanswered           exists
+``c_b_before_aw``                   fdm_cpl            stray B while a write waits for its AW      exists
 ``c_w1c_meets_set``                 fdm_wb             clear and new event in one cycle            exists
 ``c_coal_count``, ``c_coal_time``   fdm_wb_irq         ``hit_count``; ``hit_time``                 exists
 ``c_ring_wr_locked``                fdm_wb_ch          ring register written while enabled         exists
@@ -724,8 +728,9 @@ Departures from the architecture plan
        one handed to its record), so WrSlots would do; the store keeps twice that until
        the bound after a halt is proved, and asserts it (``a_pkt_no_overflow``). The
        plan lists no RAM here.
-   * - A two-entry record request queue in ``fdm_cpl`` and a record data queue in
-       ``fdm_burst_w`` as deep as the write slots.
+   * - One record request register in ``fdm_cpl`` after the packet-info read, taken by
+       ``fdm_burst`` in the cycle it is offered (``a_rec_taken``), and a record data
+       queue in ``fdm_burst_w`` as deep as the write slots.
      - With a shallower data queue, records waited behind data bursts' W under full
        load (68 cycles measured); now one record leaves per cycle and the full-load
        maximum is measured by ``top_bench::throughput``.

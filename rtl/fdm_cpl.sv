@@ -6,6 +6,7 @@ module fdm_cpl
     parameter fdm_cfg_t Cfg = CfgMain,
     parameter type b_chan_t = main_b_chan_t,
     localparam int unsigned ChBits = (Cfg.NumCh > 1) ? $clog2(Cfg.NumCh) : 1,
+    localparam int unsigned IdBits = Cfg.IdBits,
     localparam int unsigned SlotBits = $clog2(Cfg.WrSlots + 1)
 ) (
     input  logic                                         aclk_i,
@@ -16,6 +17,9 @@ module fdm_cpl
     input  b_chan_t                                      b_i,
     input  logic                                         b_valid_i,
     output logic                                         b_ready_o,
+    // AW handshakes on the bus, for the B count per ID
+    input  logic                                         aw_done_i,
+    input  logic         [      IdBits-1:0]              aw_id_i,
     // Tags from fdm_burst, one per grant in AW order
     input  logic                                         tag_valid_i,
     input  logic         [      ChBits-1:0]              tag_ch_i,
@@ -66,7 +70,6 @@ module fdm_cpl
 
   localparam int unsigned NumCh = Cfg.NumCh;
   localparam int unsigned AddrBits = Cfg.AddrBits;
-  localparam int unsigned IdBits = Cfg.IdBits;
   localparam int unsigned TagDepth = Cfg.WrSlots;  // one tag per write in flight
   // Packets waiting for their last B or for their record to be read. While the channel
   // runs each holds a write slot (its last burst's, then the one handed to its record);
@@ -98,6 +101,8 @@ module fdm_cpl
   // Input registers: B from the bus, tags from fdm_burst
   // ---------------------------------------------------------------------------
   logic                   b_ready_q;
+  logic                   aw_done_q;
+  logic      [IdBits-1:0] aw_id_q;
   logic                   b_valid_q;
   logic      [IdBits-1:0] b_id_q;
   logic      [       1:0] b_resp_q;
@@ -109,10 +114,14 @@ module fdm_cpl
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
       b_ready_q   <= 1'b0;
+      aw_done_q   <= 1'b0;
+      aw_id_q     <= '0;
       b_valid_q   <= 1'b0;
       tag_valid_q <= 1'b0;
     end else begin
       b_ready_q   <= 1'b1;  // BREADY always high: a B never waits
+      aw_done_q   <= aw_done_i;
+      aw_id_q     <= aw_id_i;
       b_valid_q   <= b_valid_i && b_ready_q;
       tag_valid_q <= tag_valid_i;
     end
@@ -137,7 +146,9 @@ module fdm_cpl
   assign b_ready_o = b_ready_q;
 
   // ---------------------------------------------------------------------------
-  // Per-channel tag FIFOs: a channel's writes share its AWID, so its Bs pop in order.
+  // Per-channel tag FIFOs: a channel's writes share its AWID, so its Bs pop in order. A
+  // tag enters at the grant, before its AW goes out, so a B is taken only while the ID
+  // has more AW handshakes than Bs (aw_out_q); any other B is stray.
   // ---------------------------------------------------------------------------
   logic [NumCh-1:0] flush;
   logic [NumCh-1:0] tag_push;
@@ -148,10 +159,18 @@ module fdm_cpl
 
   localparam int unsigned TagCntBits = $clog2(TagDepth + 1);
   logic [NumCh-1:0][TagCntBits-1:0] tag_count;
+  logic [NumCh-1:0][  SlotBits-1:0] aw_out_q;  // AW handshakes minus Bs taken, per ID
+  logic [NumCh-1:0]                 aw_out_inc;
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_tags
-    assign tag_push[i] = tag_valid_q && (tag_ch_q == ChBits'(i));
-    assign b_pop[i]    = b_valid_q && (b_id_q == IdBits'(i)) && !tags_empty[i];
+    assign tag_push[i]   = tag_valid_q && (tag_ch_q == ChBits'(i));
+    assign aw_out_inc[i] = aw_done_q && (aw_id_q == IdBits'(i));
+    assign b_pop[i]      = b_valid_q && (b_id_q == IdBits'(i)) && (aw_out_q[i] != '0);
+
+    always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+      if (!a_rst_ni) aw_out_q[i] <= '0;
+      else aw_out_q[i] <= aw_out_q[i] + SlotBits'(aw_out_inc[i]) - SlotBits'(b_pop[i]);
+    end
 
     fdm_fifo #(
         .Width($bits(tag_t)),
@@ -170,7 +189,7 @@ module fdm_cpl
     );
   end
 
-  // Unexpected B: dropped, frees nothing, sticky error bit.
+  // Unexpected B (no AW outstanding on its ID): dropped, frees nothing, sticky error bit.
   logic b_unexp;
   assign b_unexp = b_valid_q && !(|b_pop);
 
@@ -285,38 +304,34 @@ module fdm_cpl
   end
 
   // ---------------------------------------------------------------------------
-  // Record requests: round-robin pick of a channel with a record due, RAM read, then a
-  // two-entry request queue. A read issues while the queue and the read in flight hold
-  // fewer than two after this cycle's grant, so records leave one per cycle when
-  // several are due.
+  // Record requests: round-robin pick of a channel with a record due, RAM read, then one
+  // request register. fdm_burst grants a record in the cycle it is offered (rec_ready is
+  // high, asserted), so the register empties every cycle and records leave one per cycle
+  // when several are due.
   // ---------------------------------------------------------------------------
-  localparam int unsigned RecQDepth = 2;
-
   typedef struct packed {
     logic [ChBits-1:0]   ch;
     logic [AddrBits-1:0] addr;
     logic [RecBits-1:0]  data;
   } rec_ent_t;
 
-  logic     [    NumCh-1:0] rec_due;
-  logic                     pick_valid;
-  logic     [   ChBits-1:0] pick_ch;
-  logic     [   ChBits-1:0] rr_last_q;
-  logic                     rd_issue;
-  logic                     rd_valid_q;
-  logic     [   ChBits-1:0] rd_ch_q;
-  logic     [RecQDepth-1:0] recq_valid_q;  // compacted: entry 1 only behind entry 0
-  rec_ent_t [RecQDepth-1:0] recq_q;
-  logic                     rec_grant;
-  logic                     recq_room;
+  logic     [ NumCh-1:0] rec_due;
+  logic                  pick_valid;
+  logic     [ChBits-1:0] pick_ch;
+  logic     [ChBits-1:0] rr_last_q;
+  logic                  rd_issue;
+  logic                  rd_valid_q;
+  logic     [ChBits-1:0] rd_ch_q;
+  logic                  req_valid_q;
+  rec_ent_t              req_q;
+  logic                  rec_grant;
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_rec_due
     // Registered state only: a read issued as the channel starts draining is dropped.
     assign rec_due[i] = (done_q[i] != '0) && !draining[i] && !flush[i];
     assign rd_issue_ch[i] = rd_issue && (pick_ch == ChBits'(i));
     assign rec_busy[i]    = (rd_valid_q && (rd_ch_q == ChBits'(i))) ||
-                            (recq_valid_q[0] && (recq_q[0].ch == ChBits'(i))) ||
-                            (recq_valid_q[1] && (recq_q[1].ch == ChBits'(i)));
+                            (req_valid_q && (req_q.ch == ChBits'(i)));
   end
 
   // Lowest channel with a record due after the last one served, else the lowest overall.
@@ -331,16 +346,15 @@ module fdm_cpl
     end
   end
 
-  assign rec_grant = recq_valid_q[0] && rec_ready_i;
-  // Queue plus read in flight stays at most two (entry 1 implies entry 0).
-  assign recq_room = !(recq_valid_q[1] || (recq_valid_q[0] && rd_valid_q)) || rec_grant;
-  assign rd_issue  = pick_valid && recq_room;
+  assign rec_grant = req_valid_q && rec_ready_i;
+  assign rd_issue  = pick_valid;
   assign ram_re    = rd_issue;
   assign ram_raddr = {pick_ch, pkt_rd_q[pick_ch][PktPtrBits-1:0]};
 
   pkt_info_t        rd_info;
   logic      [31:0] rec_status;
   rec_ent_t         rd_ent;
+  logic             land;  // the read lands in the request register
 
   assign rd_info = pkt_info_t'(ram_rdata[InfoBits-1:0]);
 
@@ -353,68 +367,46 @@ module fdm_cpl
     rd_ent.data              = {rec_status, rd_info.bytes, rd_info.ts};
   end
 
-  // Entries that stay: not granted, and their channel not starting to drain (a draining
-  // channel's records are dropped, queued or landing).
-  logic     keep0;
-  logic     keep1;
-  logic     land;
-  rec_ent_t recq0_d;
-  rec_ent_t recq1_d;
-  logic     recq0_load;
-  logic     recq1_load;
-
-  assign keep0 = recq_valid_q[0] && !rec_ready_i && !rec_drop[recq_q[0].ch];
-  assign keep1 = recq_valid_q[1] && !rec_drop[recq_q[1].ch];
-  assign land  = rd_valid_q && !rec_drop[rd_ch_q];
-
-  always_comb begin
-    recq0_load = !keep0;
-    recq0_d    = keep1 ? recq_q[1] : rd_ent;
-    recq1_load = !(keep0 && keep1);
-    recq1_d    = rd_ent;
-  end
+  // A read whose channel starts draining is dropped as it lands.
+  assign land = rd_valid_q && !rec_drop[rd_ch_q];
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
-      rr_last_q    <= '0;
-      rd_valid_q   <= 1'b0;
-      rd_ch_q      <= '0;
-      recq_valid_q <= '0;
+      rr_last_q   <= '0;
+      rd_valid_q  <= 1'b0;
+      rd_ch_q     <= '0;
+      req_valid_q <= 1'b0;
     end else begin
       rd_valid_q <= rd_issue;
       if (rd_issue) begin
         rr_last_q <= pick_ch;
         rd_ch_q   <= pick_ch;
       end
-      recq_valid_q[0] <= keep0 || keep1 || land;
-      recq_valid_q[1] <= (keep0 && (keep1 || land)) || (keep1 && land);
+      req_valid_q <= land;
     end
   end
 
   always_ff @(posedge aclk_i) begin
-    if (recq0_load) recq_q[0] <= recq0_d;
-    if (recq1_load) recq_q[1] <= recq1_d;
+    if (land) req_q <= rd_ent;
   end
 
-  assign rec_valid_o = recq_valid_q[0];
-  assign rec_ch_o    = recq_q[0].ch;
-  assign rec_addr_o  = recq_q[0].addr;
-  assign rec_data_o  = recq_q[0].data;
+  assign rec_valid_o = req_valid_q;
+  assign rec_ch_o    = req_q.ch;
+  assign rec_addr_o  = req_q.addr;
+  assign rec_data_o  = req_q.data;
 
   // ---------------------------------------------------------------------------
   // Slot return and global status. A packet's last data B that makes its record due
   // hands its slot to the record instead of freeing it, so a record never waits for a
   // slot whatever the data bursts took meanwhile; the record's own B frees it. A handed
-  // slot whose record is dropped (its channel starts draining while the record is due,
-  // read or queued) is released. Several go at once when several channels start
-  // draining (wb_rstn), so the release is a count, summed here and registered. Queue
-  // drops follow the state's next value, so their count takes a register of its own
-  // first: nothing but flops feeds the sum.
+  // slot whose record is dropped (its channel starts draining while the record is due or
+  // read) is released. Several go at once when several channels start draining
+  // (wb_rstn), so the release is a count, summed here and registered. A read dropped as it
+  // lands follows the state's next value, so it takes a register of its own first:
+  // nothing but flops feeds the sum.
   // ---------------------------------------------------------------------------
-  logic                        drop0;  // queue entry 0 of a draining channel, not granted
-  logic                        drop1;  // queue entry 1 of a draining channel
   logic                        drop_land;  // read of a draining channel landing
-  logic         [         1:0] drop_cnt_q;  // queue drops of the last cycle
+  logic                        drop_land_q;
   logic         [SlotBits-1:0] done_rel;  // due records of channels entering DRAINING
   logic         [SlotBits-1:0] release_d;
   logic         [SlotBits-1:0] release_q;
@@ -422,8 +414,6 @@ module fdm_cpl
   logic                        slot_hand_q;
   fdm_glb_sts_t                glb_q;
 
-  assign drop0     = recq_valid_q[0] && !rec_ready_i && rec_drop[recq_q[0].ch];
-  assign drop1     = recq_valid_q[1] && rec_drop[recq_q[1].ch];
   assign drop_land = rd_valid_q && rec_drop[rd_ch_q];
 
   // done_q of a draining channel is non-zero only in its first DRAINING cycle.
@@ -434,17 +424,17 @@ module fdm_cpl
     end
   end
 
-  assign release_d = done_rel + SlotBits'(drop_cnt_q);
+  assign release_d = done_rel + SlotBits'(drop_land_q);
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
-      drop_cnt_q  <= '0;
+      drop_land_q <= 1'b0;
       release_q   <= '0;
       slot_free_q <= 1'b0;
       slot_hand_q <= 1'b0;
       glb_q       <= '0;
     end else begin
-      drop_cnt_q  <= 2'(drop0) + 2'(drop1) + 2'(drop_land);
+      drop_land_q <= drop_land;
       release_q   <= release_d;
       slot_free_q <= |(b_pop & ~pkt_ok);
       slot_hand_q <= |pkt_ok;
@@ -473,7 +463,7 @@ module fdm_cpl
   a_slot_hand_or_free :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(slot_free_q && slot_hand_q));
 
-  // Handed slots pending here: records due, read in flight and queued. Each holds a slot
+  // Handed slots pending here: records due, read in flight and offered. Each holds a slot
   // that fdm_burst counts as used; hand_mirror_q follows fdm_burst's view of them (+hand,
   // -record grant, -release), so the two must agree with the pulses in flight.
   int unsigned hand_pend;
@@ -483,19 +473,17 @@ module fdm_cpl
   always_comb begin
     done_sum = 0;
     for (int i = 0; i < NumCh; i++) done_sum += int'(done_q[i]);
-    hand_pend = done_sum + int'(rd_valid_q) + int'(recq_valid_q[0]) + int'(recq_valid_q[1]);
+    hand_pend = done_sum + int'(rd_valid_q) + int'(req_valid_q);
   end
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) hand_mirror_q <= 0;
-    else
-      hand_mirror_q <= hand_mirror_q + int'(slot_hand_q) - int'(recq_valid_q[0] && rec_ready_i)
-          - int'(release_q);
+    else hand_mirror_q <= hand_mirror_q + int'(slot_hand_q) - int'(rec_grant) - int'(release_q);
   end
 
   a_hand_count :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    hand_mirror_q + int'(slot_hand_q) == hand_pend + int'(release_q) + int'(drop_cnt_q));
+    hand_mirror_q + int'(slot_hand_q) == hand_pend + int'(release_q) + int'(drop_land_q));
   a_hand_le_slots :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) hand_pend <= Cfg.WrSlots);
   // A release never exceeds the handed slots it returns.
@@ -503,26 +491,18 @@ module fdm_cpl
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(release_q) <= hand_mirror_q);
   a_release_sum :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    int'(done_rel) + int'(drop0) + int'(drop1) + int'(drop_land) <= hand_pend);
+    int'(done_rel) + int'(drop_land) <= hand_pend);
   a_one_pop :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) $onehot0(b_pop));
-  a_rec_stable :
+  // The request register is one stage: fdm_burst takes every request as it is offered.
+  a_rec_taken :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) req_valid_q |-> rec_ready_i);
+  a_no_rec_in_draining :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    recq_valid_q[0] && !rec_ready_i && !rec_drop[recq_q[0].ch] |=>
-      recq_valid_q[0] && $stable(
-      recq_q[0]
-  ));
-  for (genvar k = 0; k < RecQDepth; k++) begin : gen_recq_asserts
-    a_no_rec_in_draining :
-    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-      recq_valid_q[k] |-> ch_state_o[recq_q[k].ch] != StDraining);
-  end
-  // Queue compacted; queue plus read in flight never above its depth.
-  a_recq_bound :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    recq_valid_q[1] |-> recq_valid_q[0] && !rd_valid_q);
-  a_recq_no_overflow :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) !(keep0 && keep1 && land));
+    req_valid_q |-> ch_state_o[req_q.ch] != StDraining);
+  // A stray B frees nothing: a B is taken only against an AW handshake on its ID.
+  a_unexp_b_no_pop :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) b_unexp |-> b_pop == '0);
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_pkt_asserts
     a_pkt_no_overflow :
@@ -537,6 +517,17 @@ module fdm_cpl
     a_tag_count :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       tag_count[i] <= TagCntBits'(TagDepth));
+    // Every AW handshake has its tag, entered at the grant; a B taken pops one.
+    a_aw_out_le_tags :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      int'(aw_out_q[i]) <= int'(tag_count[i]));
+    a_aw_out_le_slots :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(aw_out_q[i]) <= Cfg.WrSlots);
+    a_b_pop_has_tag :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni) b_pop[i] |-> !tags_empty[i]);
+    a_flush_no_aw :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      flush[i] |-> aw_out_q[i] == '0 && !aw_out_inc[i]);
     a_flush_quiet :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       flush[i] |-> !tag_push[i] && !rd_issue_ch[i]);
@@ -546,15 +537,17 @@ module fdm_cpl
       draining[i] |-> !pkt_ok[i] && !rd_issue_ch[i]);
   end
 
-  // A queued, in-flight or landing record request of a draining channel.
+  // A record read of a draining channel dropped as it lands.
   c_rec_drop :
-  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    (recq_valid_q[0] && !rec_ready_i && rec_drop[recq_q[0].ch]) ||
-      (recq_valid_q[1] && rec_drop[recq_q[1].ch]) || (rd_valid_q && rec_drop[rd_ch_q]));
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) drop_land);
   c_all_rec_due :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) &rec_due);
   c_unexp_b :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) b_unexp);
+  // A B on an ID whose write is granted (tag in) but whose AW has not handshaken.
+  c_b_before_aw :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    b_unexp && !tags_empty[b_id_q[ChBits-1:0]]);
   c_release_many :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) release_q > SlotBits'(1));
 `endif

@@ -454,6 +454,8 @@ module fdm_top
       .tag_last_i    (tag_last),
       .tag_rec_addr_i(tag_rec_addr),
       .tag_bytes_i   (tag_bytes),
+      .aw_done_i     (axi_aw_valid && m_axi_rsp.aw_ready),
+      .aw_id_i       (axi_aw.id),
       .tag_flags_i   (tag_flags),
       .tag_ts_i      (tag_ts),
       .slot_free_o   (slot_free),
