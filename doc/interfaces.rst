@@ -64,8 +64,9 @@ pk_runt      with ``pk_last``: the packet never committed; the packer rewinds
 pk_bytes     with ``pk_last``: bytes written (after truncation)
 pk_flags     with ``pk_last``: ``fdm_flags_t`` of the packet
 pk_ts        with ``pk_last``: time stamp sampled at the first beat's handshake
-pk_ready     packer can take a beat: row space, status FIFO space (at last),
-             and no row write pending from the previous beat
+pk_ready     packer can take a beat: row space, status FIFO space (at a last
+             beat that is not a runt), and no row write pending from the
+             previous beat
 ============ ===================================================================
 
 ``tok_valid/len/off`` is the head of the token FIFO (stream side); the

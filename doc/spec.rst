@@ -171,7 +171,8 @@ k is the memory beat at the buffer's beat address + k. ``wr_ptr`` runs ahead of
 ``commit_ptr`` until the commit point; a runt rewinds ``wr_ptr``. The published
 pointer steps one row per ``s_clk`` toward ``commit_ptr`` and never past the end
 row of the oldest status entry the core has not popped. FIFO full back-pressures
-TREADY whatever the policy.
+TREADY whatever the policy; a full status FIFO holds only a committed packet's last
+beat, never a runt's (idle close included), which pushes no status.
 
 *Burst.* Per channel, two registered stages size the next burst:
 
@@ -674,7 +675,8 @@ cover point                         unit               event                    
 ``c_pub_capped``                    fdm_pktfifo        published pointer held at the oldest end    exists
 ``c_rows_full``                     fdm_pktfifo        ``pk_ready`` low for row space              exists
 ``c_residue_row``                   fdm_pktfifo        last beat leaves a partial row to write     exists
-``c_status_full``                   fdm_pktfifo        last beat waits for a status entry          exists
+``c_status_full``                   fdm_pktfifo        committed last beat waits for a status slot exists
+``c_runt_status_full``              fdm_pktfifo        runt ends while the status FIFO is full     exists
 ``c_page_split``                    fdm_burst_size     ``n`` set by the page limit                 exists
 ``c_one_beat_masks``                fdm_burst_size     first and last mask on one beat             exists
 ``c_buf_end_clamp``                 fdm_burst_size     last burst set by the buffer, not packet    exists

@@ -250,7 +250,9 @@ module fdm_pktfifo
   row_t                      beat_row;  // open row with this beat's bytes
   row_t                      next_row;  // what the open row holds after this beat
 
-  assign pk_ready_o = !s_hold && !pend_q && s_room && (!pk_last_i || !st_full);
+  // Only a committed packet's last beat pushes a status entry; a runt's (idle close
+  // included) never waits for one. pk_runt comes from the ingress' skid output flops.
+  assign pk_ready_o = !s_hold && !pend_q && s_room && (!pk_last_i || pk_runt_i || !st_full);
   assign pk_hs      = pk_valid_i && pk_ready_o;
   assign runt_end   = pk_hs && pk_last_i && pk_runt_i;
   assign pkt_end    = pk_hs && pk_last_i && !pk_runt_i;
@@ -616,6 +618,10 @@ module fdm_pktfifo
   // Publish would step but is held at the end row of the oldest unpopped status.
   c_pub_capped :
   cover property (disable iff (!s_blk_rst_ni)
+  // A runt's last beat waits only for what any beat waits for.
+  a_runt_no_status_wait :
+  assert property (disable iff (!s_blk_rst_ni)
+    pk_valid_i && pk_last_i && pk_runt_i && !s_hold && !pend_q && s_room |-> pk_ready_o);
     !s_flush_q && (s_pub_q != commit_ptr_q) && !st_empty_seen && (s_pub_q == st_oldest.end_ptr));
   c_rows_full :
   cover property (disable iff (!s_blk_rst_ni) pk_valid_i && !s_hold && !pend_q && !s_room);
@@ -623,7 +629,9 @@ module fdm_pktfifo
   cover property (disable iff (!s_blk_rst_ni) pkt_end && residue);
   c_status_full :
   cover property (disable iff (!s_blk_rst_ni)
-    pk_valid_i && pk_last_i && st_full && !s_hold && !pend_q && s_room);
+    pk_valid_i && pk_last_i && !pk_runt_i && st_full && !s_hold && !pend_q && s_room);
+  c_runt_status_full :
+  cover property (disable iff (!s_blk_rst_ni) runt_end && st_full);
 
   // Ingress contract: a beat holds until taken; only a flush withdraws it.
   logic [              8*InBytes+6:0] pk_ctl_prev_q;
