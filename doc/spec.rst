@@ -528,7 +528,10 @@ ERR, with no effect:
   or an address not a multiple of 4;
 * a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above),
   or while a requested soft reset is pending;
-* a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending.
+* a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending;
+* a CTRL write with enable = 1 while DISABLED if the ring passes the top of the
+  address space: RING_BASE + 16 x 2^RING_LOG2 > 2^AddrBits (it may end exactly at the
+  top). The check is a flag registered after each ring register write.
 
 A soft reset is pending, and CTRL.soft_reset reads 1, from the request until the
 cycle after its echo, and also for resets the control domain did not request: from
@@ -708,6 +711,7 @@ has no make target yet.
 
 Departures from the architecture plan
 -------------------------------------
+``c_ring_wrap_refused``             fdm_wb_ch          enable refused: ring passes the top         exists
 
 .. list-table::
    :header-rows: 1

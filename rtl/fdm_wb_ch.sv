@@ -73,6 +73,7 @@ module fdm_wb_ch
   logic                           disabled_q;  // DISABLED as this domain tracks it: ring writable
   logic        [RingBaseBits-1:0] ring_base_q;
   logic        [    Log2Bits-1:0] ring_log2_q;
+  logic                           ring_wrap_q;  // base + 16 x 2^RING_LOG2 > 2^AddrBits
   logic        [     IdxBits-1:0] tail_q;
   logic        [    RuntBits-1:0] runt_min_q;
   logic        [     GapBits-1:0] idle_gap_q;
@@ -106,6 +107,10 @@ module fdm_wb_ch
   logic                           rebase;
   logic                           fresh;
   logic                           unreq_reset;  // a reset not requested here is not over
+  logic        [RingBaseBits-1:0] ring_base_next;
+  logic        [    Log2Bits-1:0] ring_log2_next;
+  logic        [RingBaseBits-1:0] ring_low_mask;
+  logic                           ring_wrap;
 
   // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
   // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
@@ -170,7 +175,8 @@ module fdm_wb_ch
         // Only a requested soft reset holds them: after the other resets the ring is
         // latched again at the next start, which needs an enable that waits anyway.
         ChRingBaseLo, ChRingBaseHi, ChRingLog2: err_o = !disabled_q || sr_differs || sr_wait_q;
-        ChCtrl: err_o = merged[CtrlEnableBit] && sr_pending;
+        // A ring past the top of the address space would wrap to address 0.
+        ChCtrl: err_o = merged[CtrlEnableBit] && (sr_pending || (disabled_q && ring_wrap_q));
         ChTail: err_o = sr_pending;
         default: ;
       endcase
@@ -179,6 +185,32 @@ module fdm_wb_ch
 
   assign wr = acc_i && we_i && !err_o;
   // A request while one is pending is the same request; toggling again would cancel it.
+
+  // Ring registers after this cycle's write, and whether that ring passes the top. In
+  // units of 16 bytes the ring ends past the top when base > 2^(AddrBits-4) - 2^RING_LOG2:
+  // base bits at and above RING_LOG2 all ones, bits below not all zero. No add; the flag
+  // is registered, so the CTRL write's ERR takes only a flop.
+  always_comb begin
+    ring_base_next = ring_base_q;
+    ring_log2_next = ring_log2_q;
+    if (wr) begin
+      unique case (off_i)
+        ChRingBaseLo:
+        ring_base_next = RingBaseBits'({ring_base_full[63:32], merged} >> RingAlignBits);
+        ChRingBaseHi:
+        ring_base_next = RingBaseBits'({merged, ring_base_full[31:0]} >> RingAlignBits);
+        ChRingLog2: begin
+          if (merged == '0) ring_log2_next = Log2Bits'(1);
+          else if (merged > 32'(MaxRingLog2)) ring_log2_next = Log2Bits'(MaxRingLog2);
+          else ring_log2_next = merged[Log2Bits-1:0];
+        end
+        default: ;
+      endcase
+    end
+    ring_low_mask = ~(RingBaseBits'('1) << ring_log2_next);
+    ring_wrap = (&(ring_base_next | ring_low_mask)) && ((ring_base_next & ring_low_mask) != '0);
+  end
+
   assign sr_request = wr && (off_i == ChCtrl) && wdata_i[CtrlSrBit] && wmask_i[CtrlSrBit] &&
       !sr_pending && core_up_i;
 
@@ -197,6 +229,7 @@ module fdm_wb_ch
       ring_base_q <= '0;
       ring_log2_q <= CtlRst.ring_log2;
       tail_q      <= CtlRst.tail;
+      ring_wrap_q <= 1'b0;
       runt_min_q  <= CtlRst.runt_min;
       idle_gap_q  <= CtlRst.idle_gap;
       max_beats_q <= CtlRst.max_beats;
@@ -206,6 +239,9 @@ module fdm_wb_ch
       sr_wait_q <= sr_differs;
       if (rst_done) rst_seen_q <= sts.rst_done;
 
+      ring_base_q <= ring_base_next;
+      ring_log2_q <= ring_log2_next;
+      ring_wrap_q <= ring_wrap;
       if (wr) begin
         unique case (off_i)
           ChCtrl: begin
@@ -221,15 +257,6 @@ module fdm_wb_ch
               enable_q <= merged[CtrlEnableBit];
               if (merged[CtrlEnableBit]) disabled_q <= 1'b0;
             end
-          end
-          ChRingBaseLo:
-          ring_base_q <= RingBaseBits'({ring_base_full[63:32], merged} >> RingAlignBits);
-          ChRingBaseHi:
-          ring_base_q <= RingBaseBits'({merged, ring_base_full[31:0]} >> RingAlignBits);
-          ChRingLog2: begin
-            if (merged == '0) ring_log2_q <= Log2Bits'(1);
-            else if (merged > 32'(MaxRingLog2)) ring_log2_q <= Log2Bits'(MaxRingLog2);
-            else ring_log2_q <= merged[Log2Bits-1:0];
           end
           ChTail: tail_q <= merged[IdxBits-1:0];
           ChRuntMin: begin
@@ -455,6 +482,19 @@ module fdm_wb_ch
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     wr && (off_i == ChCtrl) && merged[CtrlEnableBit] && !sr_request |=> enable_q);
   a_fresh_max :
+  // Independent of the flag: the wide sum on the registers.
+  logic [Cfg.AddrBits:0] chk_ring_end;
+  logic                  chk_ring_wrap;
+  assign chk_ring_end = (Cfg.AddrBits + 1)'(ring_base_full[Cfg.AddrBits-1:0]) +
+      ((Cfg.AddrBits + 1)'(16) << ring_log2_q);
+  assign chk_ring_wrap = chk_ring_end > ((Cfg.AddrBits + 1)'(1) << Cfg.AddrBits);
+
+  a_ring_flag :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) ring_wrap_q == chk_ring_wrap);
+  a_ring_wrap_refused :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    acc_i && we_i && (off_i == ChCtrl) && merged[CtrlEnableBit] && disabled_q && chk_ring_wrap
+      |-> err_o);
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) 32'(fresh_q) <= FreshCount);
   a_fresh_clear :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
@@ -463,6 +503,10 @@ module fdm_wb_ch
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) 32'(ctl_loads_q) <= CtlFreshCount);
 
   c_ring_wr_locked :
+  c_ring_wrap_refused :
+  cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    acc_i && we_i && (off_i == ChCtrl) && merged[CtrlEnableBit] && disabled_q &&
+      ring_wrap_q && !sr_pending);
   cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     acc_i && we_i && !disabled_q &&
       ((off_i == ChRingBaseLo) || (off_i == ChRingBaseHi) || (off_i == ChRingLog2)));
