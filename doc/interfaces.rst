@@ -74,8 +74,9 @@ ingress pops it with ``tok_pop`` (pulse) in the cycle of the handshake of
 ``pk_last && !pk_runt``. A runt keeps its token. Bytes past ``tok_len`` are
 discarded and set ``trunc``.
 
-``s_run`` (channel RUNNING), ``s_stall`` (policy), ``s_runt_min``,
-``s_idle_gap`` come from the core through a handshake snapshot. ``s_flush`` is
+``s_run`` (channel RUNNING), ``s_stall`` (policy), ``s_posted`` (TAIL differs from
+the next token's index, from fdm_desc ``posted``), ``s_runt_min``, ``s_idle_gap`` come
+from the core through a handshake snapshot. ``s_flush`` is
 high while the stream half of the FIFO is being flushed for a soft reset; the
 ingress then discards the open packet to its end (framing kept) and sends no
 ``pk_*`` beats for it. The ingress also discards the open packet after its
@@ -116,6 +117,9 @@ ring_base/log2 latched per channel on ``ch_start[i]``
 tail           live from the control snapshot
 head           from fdm_cpl
 tok_push/len   one pulse per valid descriptor, in ring order (off = addr[OFF-1:0])
+posted         level, registered: TAIL differs from the ring index of the next
+               token to send and no poison slot has stopped fetching (for
+               DROP_BEHIND)
 hd_*           oldest valid prefetch slot not yet popped: buffer address, length,
                record address (latched base + 16 x slot);
                ``hd_valid`` low when the oldest slot is poison or there is none

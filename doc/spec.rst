@@ -226,7 +226,7 @@ packet status, stream -> core   4-entry gray-pointer flop FIFO   ``fdm_pktfifo``
                                                                  ``u_status_fifo``
 tokens, core -> stream          4-entry gray-pointer flop FIFO   ``fdm_pktfifo``
                                                                  ``u_token_fifo``
-run, policy, RUNT_MIN,          handshake bundle, latest wins    ``fdm_pktfifo``
+run, policy, posted, RUNT_MIN,  handshake bundle, latest wins    ``fdm_pktfifo``
 IDLE_GAP, core -> stream                                         ``u_ctl_sync``
 flush request / acknowledge     2-flop levels, four-phase        ``fdm_pktfifo``
                                                                  ``u_flush_req_sync``,
@@ -429,9 +429,14 @@ bit  flag      set when
                closed and the next beat starts a new one
 ==== ========= =================================================================
 
-Drop counts: DROP_NODESC when a packet starts with no token or the channel not
-RUNNING under the drop policy (accepted and discarded to TLAST); DROP_RUNT when a
-packet ends before its commit point (rewound, token kept, no record).
+Drop counts, under the drop policy (packet accepted and discarded to TLAST):
+DROP_BEHIND when a packet starts RUNNING with no token while descriptors are posted
+beyond the tokens sent (TAIL differs from the index of the next token, as ``fdm_desc``
+last reported it, and no rejected descriptor has stopped the fetch); DROP_NODESC when it starts with no token and none posted, or the
+channel not RUNNING. DROP_RUNT when a packet ends before its commit point (rewound,
+token kept, no record). The posted bit crosses in the core-to-stream control snapshot,
+so it lags TAIL writes and token sends by a transfer: a drop within that window may
+count in either.
 
 Containment rules
 ~~~~~~~~~~~~~~~~~
@@ -510,6 +515,7 @@ offset name            access reset       fields, range
 0x40   CNT_NO_TLAST    RO     0           packets with NO_TLAST
 0x44   CNT_DROP_NODESC RO     0           packets dropped without a descriptor
 0x48   CNT_DROP_RUNT   RO     0           runts dropped
+0x4C   CNT_DROP_BEHIND RO     0           packets dropped without a token, descriptors posted
 ====== =============== ====== =========== =====================================================
 
 State codes: 0 DISABLED, 1 RUNNING, 2 PAUSED, 3 HALTED, 4 DRAINING. TAIL, IDLE_GAP,
@@ -524,7 +530,7 @@ the coalescer re-baselines.
 
 ERR, with no effect:
 
-* unmapped: global 0x020-0x0FF, channel offsets 0x4C-0x7F, pages past channel N-1,
+* unmapped: global 0x020-0x0FF, channel offsets 0x50-0x7F, pages past channel N-1,
   or an address not a multiple of 4;
 * a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above),
   or while a requested soft reset is pending;
@@ -675,6 +681,7 @@ cover point                         unit               event                    
 ``c_runt_end``                      fdm_ingress        runt ends                                   exists
 ``c_stall_hold``                    fdm_ingress        first beat held by the stall policy         exists
 ``c_flush_mid``                     fdm_ingress        flush while a claimed packet is open        exists
+``c_drop_behind``                   fdm_ingress        drop counted in DROP_BEHIND                 exists
 ``c_pub_capped``                    fdm_pktfifo        published pointer held at the oldest end    exists
 ``c_rows_full``                     fdm_pktfifo        ``pk_ready`` low for row space              exists
 ``c_residue_row``                   fdm_pktfifo        last beat leaves a partial row to write     exists
@@ -704,6 +711,7 @@ cover point                         unit               event                    
 ``c_w1c_meets_set``                 fdm_wb             clear and new event in one cycle            exists
 ``c_coal_count``, ``c_coal_time``   fdm_wb_irq         ``hit_count``; ``hit_time``                 exists
 ``c_ring_wr_locked``                fdm_wb_ch          ring register written while enabled         exists
+``c_ring_wrap_refused``             fdm_wb_ch          enable refused: ring passes the top         exists
 =================================== ================== =========================================== ======
 
 The covers are counted by Verilator with ``--coverage-user`` in a coverage run, which
@@ -711,7 +719,6 @@ has no make target yet.
 
 Departures from the architecture plan
 -------------------------------------
-``c_ring_wrap_refused``             fdm_wb_ch          enable refused: ring passes the top         exists
 
 .. list-table::
    :header-rows: 1

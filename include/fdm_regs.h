@@ -61,6 +61,7 @@
 #define FDM_CH_CNT_NO_TLAST      0x40u
 #define FDM_CH_CNT_DROP_NODESC   0x44u
 #define FDM_CH_CNT_DROP_RUNT     0x48u
+#define FDM_CH_CNT_DROP_BEHIND   0x4cu /* no token while descriptors were posted */
 
 /* CTRL fields */
 #define FDM_CTRL_ENABLE_BIT  0u

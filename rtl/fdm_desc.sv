@@ -28,6 +28,8 @@ module fdm_desc
     output logic       [Cfg.NumCh-1:0]                             tok_push_o,
     output logic       [Cfg.NumCh-1:0][               LenBits-1:0] tok_len_o,
     output logic       [Cfg.NumCh-1:0][$clog2(Cfg.DataBits/8)-1:0] tok_off_o,
+    // TAIL differs from the next token's index (for DROP_BEHIND)
+    output logic       [Cfg.NumCh-1:0]                             posted_o,
     // Head descriptor to fdm_burst
     output logic       [Cfg.NumCh-1:0]                             hd_valid_o,
     output logic       [Cfg.NumCh-1:0][          Cfg.AddrBits-1:0] hd_addr_o,
@@ -437,6 +439,29 @@ module fdm_desc
     assign tok_off_o[c] = tok_off_q;
   end
 
+  // Ring index of the next token to send, and whether software has posted past it. The
+  // ingress counts a drop for want of a token as DROP_BEHIND while this is set. After a
+  // poison slot no token follows, whatever TAIL says, so the block is not behind.
+  logic [NumCh-1:0][IdxBits-1:0] tok_idx_q;
+  logic [NumCh-1:0]              posted_q;
+
+  for (genvar c = 0; c < NumCh; c++) begin : gen_posted
+    always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+      if (!a_rst_ni) begin
+        tok_idx_q[c] <= '0;
+        posted_q[c]  <= 1'b0;
+      end else if (ch_flush_i[c]) begin
+        tok_idx_q[c] <= '0;
+        posted_q[c]  <= 1'b0;
+      end else begin
+        tok_idx_q[c] <= tok_idx_q[c] + IdxBits'(tok_push_q[c]);
+        posted_q[c]  <= (tail_i[c] != tok_idx_q[c]) && !stop_q[c];
+      end
+    end
+  end
+
+  assign posted_o = posted_q;
+
   // ---------------------------------------------------------------------------
   // Per-channel counters, ring latch, eligibility and slots
   // ---------------------------------------------------------------------------
@@ -580,6 +605,10 @@ module fdm_desc
     a_no_fetch_stopped :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       dec_grant[c] |-> ch_state_i[c] == StRunning && !stop_q[c] && !overrun_q[c]);
+    // Tokens never run ahead of the entries fetched for them.
+    a_tok_idx_behind_fetch :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      IdxBits'(fetch_q[c] - tok_idx_q[c]) <= IdxBits'(Prefetch));
     // One token per valid slot entered, none for poison.
     a_tok_per_valid_slot :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni) ##1 tok_push_q[c] == $past(

@@ -21,6 +21,7 @@ module fdm_ingress
     // channel control snapshot
     input  logic                      run_i,
     input  logic                      stall_i,
+    input  logic                      posted_i,         // TAIL ahead of the tokens sent
     input  logic       [RuntBits-1:0] runt_min_i,
     input  logic       [ GapBits-1:0] idle_gap_i,
     input  logic                      flush_i,
@@ -227,6 +228,7 @@ module fdm_ingress
   // cost a cycle per packet and TREADY would fall on back-to-back packets.
   logic                      close_done_q;  // close part of a merged entry already sent
   logic                      acc_q;  // open packet holds a token
+  logic                      behind_q;  // open packet dropped with descriptors posted
   logic                      disc_q;  // open packet discarded (flush or block reset)
   logic                      commit_q;
   logic       [ LenBits-1:0] room_q;  // buffer bytes left
@@ -244,6 +246,7 @@ module fdm_ingress
   fdm_flags_t                op_flags;
   logic                      accept_now;
   logic                      acc;
+  logic                      behind;
   logic                      fwd;
   logic                      proceed;
   logic                      op_done;
@@ -278,6 +281,8 @@ module fdm_ingress
   // A first beat already offered keeps its decision; run_i may fall meanwhile.
   assign accept_now = (offer_q || run_i) && tok_valid_i && !flush_i;
   assign acc = op_first ? accept_now : acc_q;
+  // Running without a token while software has posted more: the core is behind.
+  assign behind = op_first ? (run_i && !tok_valid_i && posted_i) : behind_q;
   assign discarded = op_first ? flush_i : (disc_q || flush_i);
   assign fwd = acc && !discarded;
 
@@ -325,6 +330,7 @@ module fdm_ingress
     if (!s_frm_rst_ni) begin
       close_done_q <= 1'b0;
       acc_q        <= 1'b0;
+      behind_q     <= 1'b0;
       commit_q     <= 1'b0;
       room_q       <= '0;
       bytes_q      <= '0;
@@ -339,6 +345,7 @@ module fdm_ingress
       if (op_done) begin
         close_done_q <= op_close && head.beat;
         acc_q        <= acc;
+        behind_q     <= behind;
         commit_q     <= commit_now;
         room_q       <= room - LenBits'(take);
         bytes_q      <= bytes_next;
@@ -371,6 +378,7 @@ module fdm_ingress
   logic     ev_trunc_q;
   logic     ev_no_tlast_q;
   logic     ev_nodesc_q;
+  logic     ev_behind_q;
   logic     ev_runt_q;
   fdm_cnt_t cnt_q;
 
@@ -383,6 +391,7 @@ module fdm_ingress
       ev_trunc_q    <= 1'b0;
       ev_no_tlast_q <= 1'b0;
       ev_nodesc_q   <= 1'b0;
+      ev_behind_q   <= 1'b0;
       ev_runt_q     <= 1'b0;
       cnt_q         <= '0;
     end else begin
@@ -390,7 +399,8 @@ module fdm_ingress
       ev_keep_q     <= pkt_end && flags_now.keep;
       ev_trunc_q    <= pkt_end && flags_now.trunc;
       ev_no_tlast_q <= pkt_end && flags_now.no_tlast;
-      ev_nodesc_q   <= pkt_end && !acc;
+      ev_nodesc_q   <= pkt_end && !acc && !behind;
+      ev_behind_q   <= pkt_end && !acc && behind;
       ev_runt_q     <= pkt_end && acc && !commit_now;
       if (ev_proto_q) cnt_q.proto <= cnt_q.proto + 1'b1;
       if (ev_keep_q) cnt_q.keep <= cnt_q.keep + 1'b1;
@@ -398,6 +408,7 @@ module fdm_ingress
       if (ev_no_tlast_q) cnt_q.no_tlast <= cnt_q.no_tlast + 1'b1;
       if (ev_nodesc_q) cnt_q.drop_nodesc <= cnt_q.drop_nodesc + 1'b1;
       if (ev_runt_q) cnt_q.drop_runt <= cnt_q.drop_runt + 1'b1;
+      if (ev_behind_q) cnt_q.drop_behind <= cnt_q.drop_behind + 1'b1;
     end
   end
 
@@ -494,6 +505,11 @@ module fdm_ingress
   assert property (raw_open_q |-> idle_left_q <= gap_q);
   a_ev_exclusive :
   assert property (!(ev_nodesc_q && ev_runt_q));
+  // A drop counts in exactly one of DROP_NODESC and DROP_BEHIND, never with a runt.
+  a_drop_one_counter :
+  assert property (!(ev_behind_q && (ev_nodesc_q || ev_runt_q)));
+  a_behind_no_token :
+  assert property (head_valid && op_first && behind |-> !acc && run_i);
 
   c_merged_close :
   cover property (head_valid && head.close && head.beat && op_done);
@@ -503,6 +519,8 @@ module fdm_ingress
   cover property (pkt_end && acc && !commit_now);
   c_stall_hold :
   cover property (head_valid && op_first && !fwd && stall_i);
+  c_drop_behind :
+  cover property (ev_behind_q);
   c_flush_mid :
   cover property (flush_i && out_open_q && acc_q);
 `endif

@@ -182,6 +182,7 @@ package fdm_pkg;
     logic [CntBits-1:0] no_tlast;
     logic [CntBits-1:0] drop_nodesc;
     logic [CntBits-1:0] drop_runt;
+    logic [CntBits-1:0] drop_behind;  // no token while descriptors were posted
   } fdm_cnt_t;
 
   // Completion record as it is written: bytes 0-7 time stamp, 8-11 bytes written,
@@ -227,6 +228,7 @@ package fdm_pkg;
   localparam logic [6:0] ChCntNoTlast = 7'h40;
   localparam logic [6:0] ChCntDropNodesc = 7'h44;
   localparam logic [6:0] ChCntDropRunt = 7'h48;
+  localparam logic [6:0] ChCntDropBehind = 7'h4c;
 
   // CTRL fields
   localparam int unsigned CtrlEnableBit = 0;

@@ -34,6 +34,7 @@ module fdm_pktfifo
     input  logic                          tok_pop_i,
     output logic                          s_run_o,
     output logic                          s_stall_o,
+    output logic                          s_posted_o,
     output logic       [    RuntBits-1:0] s_runt_min_o,
     output logic       [     GapBits-1:0] s_idle_gap_o,
     output logic                          s_flush_o,
@@ -44,6 +45,7 @@ module fdm_pktfifo
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          ctl_run_i,
     input  logic                          ctl_stall_i,
+    input  logic                          ctl_posted_i,
     input  logic       [    RuntBits-1:0] ctl_runt_min_i,
     input  logic       [     GapBits-1:0] ctl_idle_gap_i,
     input  logic                          tok_push_i,
@@ -85,6 +87,7 @@ module fdm_pktfifo
   typedef struct packed {
     logic                run;
     logic                stall;
+    logic                posted;    // TAIL ahead of the tokens sent, in the core's view
     logic [RuntBits-1:0] runt_min;
     logic [GapBits-1:0]  idle_gap;
   } snap_t;
@@ -92,6 +95,7 @@ module fdm_pktfifo
   localparam snap_t SnapRst = '{
       run: 1'b0,
       stall: 1'b0,
+      posted: 1'b0,
       runt_min: RuntBits'(DefRuntMin),
       idle_gap: GapBits'(DefIdleGap)
   };
@@ -449,6 +453,7 @@ module fdm_pktfifo
     a_snap          = SnapRst;
     a_snap.run      = ctl_run_i;
     a_snap.stall    = ctl_stall_i;
+    a_snap.posted   = ctl_posted_i;
     a_snap.runt_min = ctl_runt_min_i;
     a_snap.idle_gap = ctl_idle_gap_i;
   end
@@ -472,6 +477,7 @@ module fdm_pktfifo
   // whatever the policy, as the rest of a cut packet would otherwise frame as a new one.
   assign s_run_o      = s_snap.run && !s_wait_flush_q;
   assign s_stall_o    = s_snap.stall && !s_wait_flush_q;
+  assign s_posted_o   = s_snap.posted;
   assign s_runt_min_o = s_snap.runt_min;
   assign s_idle_gap_o = s_snap.idle_gap;
 
@@ -612,16 +618,16 @@ module fdm_pktfifo
   assert property (disable iff (!s_blk_rst_ni) runt_end |=> wr_ptr_q == commit_ptr_q);
   a_status_push :
   assert property (disable iff (!s_blk_rst_ni) st_push |-> !st_full);
+  // A runt's last beat waits only for what any beat waits for.
+  a_runt_no_status_wait :
+  assert property (disable iff (!s_blk_rst_ni)
+    pk_valid_i && pk_last_i && pk_runt_i && !s_hold && !pend_q && s_room |-> pk_ready_o);
   a_pend_alone :
   assert property (disable iff (!s_blk_rst_ni) pend_q |-> !pk_hs);
 
   // Publish would step but is held at the end row of the oldest unpopped status.
   c_pub_capped :
   cover property (disable iff (!s_blk_rst_ni)
-  // A runt's last beat waits only for what any beat waits for.
-  a_runt_no_status_wait :
-  assert property (disable iff (!s_blk_rst_ni)
-    pk_valid_i && pk_last_i && pk_runt_i && !s_hold && !pend_q && s_room |-> pk_ready_o);
     !s_flush_q && (s_pub_q != commit_ptr_q) && !st_empty_seen && (s_pub_q == st_oldest.end_ptr));
   c_rows_full :
   cover property (disable iff (!s_blk_rst_ni) pk_valid_i && !s_hold && !pend_q && !s_room);

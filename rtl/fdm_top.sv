@@ -156,6 +156,7 @@ module fdm_top
   logic         [   NumCh-1:0]                 tok_push;
   logic         [   NumCh-1:0][   LenBits-1:0] tok_push_len;
   logic         [   NumCh-1:0][   OffBits-1:0] tok_push_off;
+  logic         [   NumCh-1:0]                 posted;
 
   // Head descriptor, fdm_desc -> fdm_burst
   logic         [   NumCh-1:0]                 hd_valid;
@@ -240,6 +241,7 @@ module fdm_top
     // ingress <-> packet FIFO, stream domain
     logic                      s_run;
     logic                      s_stall;
+    logic                      s_posted;
     logic       [RuntBits-1:0] s_runt_min;
     logic       [ GapBits-1:0] s_idle_gap;
     logic                      s_flush;
@@ -274,6 +276,7 @@ module fdm_top
         .ts_i           (s_ts[i]),
         .run_i          (s_run),
         .stall_i        (s_stall),
+        .posted_i       (s_posted),
         .runt_min_i     (s_runt_min),
         .idle_gap_i     (s_idle_gap),
         .flush_i        (s_flush),
@@ -320,6 +323,7 @@ module fdm_top
         .tok_pop_i     (tok_pop),
         .s_run_o       (s_run),
         .s_stall_o     (s_stall),
+        .s_posted_o    (s_posted),
         .s_runt_min_o  (s_runt_min),
         .s_idle_gap_o  (s_idle_gap),
         .s_flush_o     (s_flush),
@@ -327,6 +331,7 @@ module fdm_top
         .a_rst_ni      (a_rst_n),
         .ctl_run_i     (ch_run[i]),
         .ctl_stall_i   (ctl[i].stall),
+        .ctl_posted_i  (posted[i]),
         .ctl_runt_min_i(ctl[i].runt_min),
         .ctl_idle_gap_i(ctl[i].idle_gap),
         .tok_push_i    (tok_push[i]),
@@ -374,6 +379,7 @@ module fdm_top
       .tok_push_o    (tok_push),
       .tok_len_o     (tok_push_len),
       .tok_off_o     (tok_push_off),
+      .posted_o      (posted),
       .hd_valid_o    (hd_valid),
       .hd_addr_o     (hd_addr),
       .hd_len_o      (hd_len),
@@ -448,14 +454,14 @@ module fdm_top
       .b_i           (m_axi_rsp.b),
       .b_valid_i     (m_axi_rsp.b_valid),
       .b_ready_o     (axi_b_ready),
+      .aw_done_i     (axi_aw_valid && m_axi_rsp.aw_ready),
+      .aw_id_i       (axi_aw.id),
       .tag_valid_i   (tag_valid),
       .tag_ch_i      (tag_ch),
       .tag_rec_i     (tag_rec),
       .tag_last_i    (tag_last),
       .tag_rec_addr_i(tag_rec_addr),
       .tag_bytes_i   (tag_bytes),
-      .aw_done_i     (axi_aw_valid && m_axi_rsp.aw_ready),
-      .aw_id_i       (axi_aw.id),
       .tag_flags_i   (tag_flags),
       .tag_ts_i      (tag_ts),
       .slot_free_o   (slot_free),

@@ -163,6 +163,7 @@ module fdm_wb_ch
       ChCntNoTlast:    rdata_o = cnt.no_tlast;
       ChCntDropNodesc: rdata_o = cnt.drop_nodesc;
       ChCntDropRunt:   rdata_o = cnt.drop_runt;
+      ChCntDropBehind: rdata_o = cnt.drop_behind;
       default:         err_o = 1'b1;
     endcase
 
@@ -184,7 +185,6 @@ module fdm_wb_ch
   end
 
   assign wr = acc_i && we_i && !err_o;
-  // A request while one is pending is the same request; toggling again would cancel it.
 
   // Ring registers after this cycle's write, and whether that ring passes the top. In
   // units of 16 bytes the ring ends past the top when base > 2^(AddrBits-4) - 2^RING_LOG2:
@@ -211,6 +211,7 @@ module fdm_wb_ch
     ring_wrap = (&(ring_base_next | ring_low_mask)) && ((ring_base_next & ring_low_mask) != '0);
   end
 
+  // A request while one is pending is the same request; toggling again would cancel it.
   assign sr_request = wr && (off_i == ChCtrl) && wdata_i[CtrlSrBit] && wmask_i[CtrlSrBit] &&
       !sr_pending && core_up_i;
 
@@ -228,8 +229,8 @@ module fdm_wb_ch
       disabled_q  <= 1'b1;
       ring_base_q <= '0;
       ring_log2_q <= CtlRst.ring_log2;
-      tail_q      <= CtlRst.tail;
       ring_wrap_q <= 1'b0;
+      tail_q      <= CtlRst.tail;
       runt_min_q  <= CtlRst.runt_min;
       idle_gap_q  <= CtlRst.idle_gap;
       max_beats_q <= CtlRst.max_beats;
@@ -238,10 +239,10 @@ module fdm_wb_ch
     end else begin
       sr_wait_q <= sr_differs;
       if (rst_done) rst_seen_q <= sts.rst_done;
-
       ring_base_q <= ring_base_next;
       ring_log2_q <= ring_log2_next;
       ring_wrap_q <= ring_wrap;
+
       if (wr) begin
         unique case (off_i)
           ChCtrl: begin
@@ -481,7 +482,6 @@ module fdm_wb_ch
   a_enable_write_kept :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     wr && (off_i == ChCtrl) && merged[CtrlEnableBit] && !sr_request |=> enable_q);
-  a_fresh_max :
   // Independent of the flag: the wide sum on the registers.
   logic [Cfg.AddrBits:0] chk_ring_end;
   logic                  chk_ring_wrap;
@@ -495,6 +495,7 @@ module fdm_wb_ch
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     acc_i && we_i && (off_i == ChCtrl) && merged[CtrlEnableBit] && disabled_q && chk_ring_wrap
       |-> err_o);
+  a_fresh_max :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) 32'(fresh_q) <= FreshCount);
   a_fresh_clear :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
@@ -502,11 +503,11 @@ module fdm_wb_ch
   a_ctl_fresh_max :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) 32'(ctl_loads_q) <= CtlFreshCount);
 
-  c_ring_wr_locked :
   c_ring_wrap_refused :
   cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     acc_i && we_i && (off_i == ChCtrl) && merged[CtrlEnableBit] && disabled_q &&
       ring_wrap_q && !sr_pending);
+  c_ring_wr_locked :
   cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     acc_i && we_i && !disabled_q &&
       ((off_i == ChRingBaseLo) || (off_i == ChRingBaseHi) || (off_i == ChRingLog2)));

@@ -27,11 +27,13 @@ module fdm_pkt_tb
     output logic [     CntBits-1:0] cnt_no_tlast,
     output logic [     CntBits-1:0] cnt_drop_nodesc,
     output logic [     CntBits-1:0] cnt_drop_runt,
+    output logic [     CntBits-1:0] cnt_drop_behind,
     // core side
     input  logic                    aclk,
     input  logic                    aresetn,
     input  logic                    ctl_run,
     input  logic                    ctl_stall,
+    input  logic                    ctl_posted,
     input  logic [    RuntBits-1:0] ctl_runt_min,
     input  logic [     GapBits-1:0] ctl_idle_gap,
     input  logic                    tok_push,
@@ -89,6 +91,7 @@ module fdm_pkt_tb
 
   logic                s_run;
   logic                s_stall;
+  logic                s_posted;
   logic [RuntBits-1:0] s_runt_min;
   logic [ GapBits-1:0] s_idle_gap;
   logic                s_flush;
@@ -125,6 +128,7 @@ module fdm_pkt_tb
     .ts_i           (s0_ts),
     .run_i          (s_run),
     .stall_i        (s_stall),
+    .posted_i       (s_posted),
     .runt_min_i     (s_runt_min),
     .idle_gap_i     (s_idle_gap),
     .flush_i        (s_flush),
@@ -171,6 +175,7 @@ module fdm_pkt_tb
     .tok_pop_i     (tok_pop),
     .s_run_o       (s_run),
     .s_stall_o     (s_stall),
+    .s_posted_o    (s_posted),
     .s_runt_min_o  (s_runt_min),
     .s_idle_gap_o  (s_idle_gap),
     .s_flush_o     (s_flush),
@@ -178,6 +183,7 @@ module fdm_pkt_tb
     .a_rst_ni      (a_rst_n),
     .ctl_run_i     (ctl_run),
     .ctl_stall_i   (ctl_stall),
+    .ctl_posted_i  (ctl_posted),
     .ctl_runt_min_i(ctl_runt_min),
     .ctl_idle_gap_i(ctl_idle_gap),
     .tok_push_i    (tok_push),
@@ -205,5 +211,6 @@ module fdm_pkt_tb
   assign cnt_no_tlast    = cnt.no_tlast;
   assign cnt_drop_nodesc = cnt.drop_nodesc;
   assign cnt_drop_runt   = cnt.drop_runt;
+  assign cnt_drop_behind = cnt.drop_behind;
 
 endmodule
