@@ -242,3 +242,28 @@ plan. The changes made for them were reviewed in turn (rows R26-R30).
      - low
      - ``pk_commit`` and ``pk_nbytes`` rows rewritten.
      - ``doc/interfaces.rst``
+
+Write-slot change
+-----------------
+
+Removing the slots kept for records (so data may use all WrSlots) was reviewed in the
+same way before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - robot-main, WREADY low, 16 data bursts past AW: a B on ID 1 for a write whose W
+       has not gone out is taken (it counts against the AW handshake), frees a slot,
+       and the 17th grant finds the W order queue full; its AW goes out with no W.
+     - medium
+     - A B is taken only while its ID has more AW handshakes and more WLAST
+       handshakes than Bs (``fdm_cpl``); any other B is stray (GLB_ERR bit 0).
+     - SVA ``a_wlast_out_le_tags``, ``a_b_pop_has_tag`` (``fdm_cpl``), ``a_w_ch``
+       (``fdm_burst``); no directed test of a B before WLAST yet

@@ -165,10 +165,12 @@ slot_release     count (0..WrSlots) of handed slots freed without a record: the
                  channel started DRAINING while the record was due or read
 ================ ============================================================
 
-AW handshakes, bus -> fdm_cpl: ``aw_done`` (AWVALID and AWREADY) with AWID, registered
-in fdm_cpl. Per ID it counts AW handshakes minus Bs taken (0..WrSlots, flops); a B is
-taken, and pops its tag, only while that count is non-zero. Any other B, also one for a
-write whose tag is in but whose AW is held, frees nothing and sets ``unexp_b``.
+AW and WLAST handshakes, bus -> fdm_cpl, registered in fdm_cpl: ``aw_done`` (AWVALID
+and AWREADY) with AWID, ``wlast_done`` (WVALID, WREADY and WLAST) with ``w_ch``, the
+channel fdm_burst sends beside each W beat. Per ID it counts AW handshakes minus Bs taken
+and WLAST handshakes minus Bs taken (0..WrSlots each, flops); a B is taken, and pops its
+tag, only while both are non-zero. Any other B, also one for a write whose tag is in but
+whose AW or WLAST is still held, frees nothing and sets ``unexp_b``.
 
 Channel state (fdm_cpl, aclk)
 -----------------------------

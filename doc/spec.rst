@@ -192,11 +192,13 @@ registered count). Records are granted ahead of data. WSTRB is the first-beat ma
 AND the last-beat mask, the last also clamped to the buffer end.
 
 *Completion.* All writes of a channel share its AWID, so its Bs pop its tag FIFO in
-order. A tag enters at the grant, before its AW goes out, so a B is taken only while
-its ID has more AW handshakes than Bs taken (a flop count per ID); any other B, one for
-a write still held on AW included, is stray. When the last data B of a packet returns
-and every B of the packet was OKAY, the record is built from the packet-info store at the slot's record address
-and requested. HEAD advances only on an OKAY record B whose index equals HEAD.
+order. A tag enters at the grant, before its AW and W go out, so a B is taken only
+while its ID has more AW handshakes and more WLAST handshakes than Bs taken (flop
+counts per ID), as a slave may answer only then; any other B, one for a write still
+held on AW or W included, is stray. A B taken early would free a slot whose write still
+holds an AW or W order queue entry. When the last data B of a packet returns and every
+B of the packet was OKAY, the record is built from the packet-info store at the slot's
+record address and requested. HEAD advances only on an OKAY record B whose index equals HEAD.
 
 AXI master usage: AWID/ARID = channel, INCR, AxSIZE = bus width, AxLOCK, AxCACHE,
 AxPROT, AxQOS = 0; BREADY and RREADY are always high (R space is reserved before
@@ -449,8 +451,8 @@ Containment rules
   (asserted in ``fdm_burst``).
 * Stream faults, descriptor faults and B or R errors halt or flag only their own
   channel; a HALTED channel discards so its FIFO cannot back up for ever.
-* A B on an ID with no AW handshake left unanswered, or an R on an ID with no read
-  outstanding, is consumed, frees nothing and sets a GLB_ERR bit; reads retire by beat
+* A B on an ID with no write past both AW and WLAST left unanswered, or an R on an
+  ID with no read outstanding, is consumed, frees nothing and sets a GLB_ERR bit; reads retire by beat
   count, and RLAST on the wrong beat is RD_LAST.
 * VALID and payload hold until READY on every master channel (asserted).
 
@@ -478,8 +480,9 @@ offset name       access reset        fields
                                       a new event in the cycle of its clear wins
 0x014  IRQ_ENABLE RW     0            same bits; ``irq`` = OR of STATUS AND ENABLE, registered
 0x018  TIME_PRE   RW     0            [15:0] one coalescing tick every TIME_PRE + 1 ``wb_clk``
-0x01C  GLB_ERR    RO     0            [0] B on an ID with no AW handshake unanswered, [1] R on
-                                      an ID with no read outstanding; sticky until ``aresetn``
+0x01C  GLB_ERR    RO     0            [0] B on an ID with no write past AW and WLAST unanswered,
+                                      [1] R on an ID with no read outstanding; sticky until
+                                      ``aresetn``
 ====== ========== ====== ============ ==========================================================
 
 Channel page
@@ -706,8 +709,8 @@ cover point                         unit               event                    
 ``c_head_wrap``                     fdm_chctl          HEAD 0xFFFF -> 0                            exists
 ``c_rec_drop``                      fdm_cpl            record read dropped as it lands             exists
 ``c_all_rec_due``                   fdm_cpl            every channel has a record due (main)       exists
-``c_unexp_b``                       fdm_cpl            B with no AW handshake unanswered           exists
-``c_b_before_aw``                   fdm_cpl            stray B while a write waits for its AW      exists
+``c_unexp_b``                       fdm_cpl            B with no write past AW and WLAST pending   exists
+``c_b_before_aw``                   fdm_cpl            stray B while a write waits for AW or WLAST exists
 ``c_w1c_meets_set``                 fdm_wb             clear and new event in one cycle            exists
 ``c_coal_count``, ``c_coal_time``   fdm_wb_irq         ``hit_count``; ``hit_time``                 exists
 ``c_ring_wr_locked``                fdm_wb_ch          ring register written while enabled         exists

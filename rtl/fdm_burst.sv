@@ -24,6 +24,7 @@ module fdm_burst
     output w_chan_t                                   w_o,
     output logic                                      w_valid_o,
     input  logic                                      w_ready_i,
+    output logic       [  ChBits-1:0]                 w_ch_o,          // for the B count
     // Channel control
     input  fdm_state_e [   NumCh-1:0]                 ch_state_i,
     input  logic       [   NumCh-1:0]                 ch_active_i,
@@ -304,12 +305,15 @@ module fdm_burst
       .w_valid_o       (w_valid_o),
       .w_ready_i       (w_ready_i),
       .rd_en_o         (rd_en_o),
+      .w_ch_o          (w_ch_o),
       .rd_addr_o       (rd_addr_o),
       .rd_data_i       (rd_data_i)
   );
 
 `ifndef SYNTHESIS
-  // Burst lengths in grant order, to check WLAST against AWLEN at the W port.
+  // Burst lengths and channels in grant order, to check WLAST against AWLEN and the W
+  // beat's channel at the W port.
+  logic [    ChBits-1:0] chk_ch;
   logic [AxiLenBits-1:0] chk_len;
   logic                  chk_len_empty;
   logic [AxiLenBits-1:0] chk_beat_q;
@@ -320,16 +324,16 @@ module fdm_burst
   assign w_fire = w_valid_o && w_ready_i;
 
   fdm_fifo #(
-      .Width(AxiLenBits),
+      .Width(ChBits + AxiLenBits),
       .Depth(Cfg.WrSlots)
   ) u_chk_len_fifo (
       .clk_i  (aclk_i),
       .rst_ni (a_rst_ni),
       .clr_i  (1'b0),
       .push_i (any_grant),
-      .data_i (grant_aw.len),
+      .data_i ({grant_aw.ch, grant_aw.len}),
       .pop_i  (w_fire && w_o.last),
-      .data_o (chk_len),
+      .data_o ({chk_ch, chk_len}),
       .empty_o(chk_len_empty),
       .full_o (chk_len_full),
       .count_o(chk_len_count)
@@ -374,6 +378,8 @@ module fdm_burst
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     aw_valid_o |-> int'(aw_o.addr[11:OffBits]) + int'(aw_o.len) < PageBeats);
   a_chk_len_count :
+  a_w_ch :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) w_fire |-> w_ch_o == chk_ch);
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     any_grant |-> !chk_len_full && chk_len_count <= used_q);
   a_awq_count :

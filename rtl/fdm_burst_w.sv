@@ -30,6 +30,7 @@ module fdm_burst_w
     output w_chan_t                                w_o,
     output logic                                   w_valid_o,
     input  logic                                   w_ready_i,
+    output logic    [    ChBits-1:0]               w_ch_o,            // channel of the W beat
     // Packet FIFO read ports
     output logic    [     NumCh-1:0]               rd_en_o,
     output logic    [     NumCh-1:0][ RowBits-1:0] rd_addr_o,
@@ -47,7 +48,12 @@ module fdm_burst_w
   localparam int unsigned OutCntBits = $clog2(OutDepth + 1);
   localparam int unsigned TagCntBits = $clog2(TagDepth + 1);
   localparam int unsigned RecCntBits = $clog2(RecDepth + 1);
-  localparam int unsigned WBits = $bits(w_chan_t);
+
+  // An output FIFO entry: the W beat and its channel, for the B count per ID.
+  typedef struct packed {
+    logic [ChBits-1:0] ch;
+    w_chan_t           w;
+  } out_ent_t;
 
   typedef struct packed {
     logic                  rec;
@@ -185,25 +191,26 @@ module fdm_burst_w
   // ---------------------------------------------------------------------------
   // Channel mux into the output FIFO; the FIFO entry is the mux register
   // ---------------------------------------------------------------------------
-  w_chan_t                out_in;
-  w_chan_t                out_head;
-  logic                   out_empty;
-  logic                   out_full;
-  logic                   out_pop;
-  logic    [DataBits-1:0] rec_word;
+  out_ent_t                out_in;
+  out_ent_t                out_head;
+  logic                    out_empty;
+  logic                    out_full;
+  logic                    out_pop;
+  logic     [DataBits-1:0] rec_word;
 
   assign rec_word = rec_head[p2_q.rec_sel*DataBits+:DataBits];
   assign rec_pop  = p2_valid_q && p2_q.rec && p2_q.last;
 
   always_comb begin
-    out_in      = '0;
-    out_in.data = p2_q.rec ? rec_word : rd_data_i[p2_q.ch];
-    out_in.strb = p2_q.strb;
-    out_in.last = p2_q.last;
+    out_in        = '0;
+    out_in.ch     = p2_q.ch;
+    out_in.w.data = p2_q.rec ? rec_word : rd_data_i[p2_q.ch];
+    out_in.w.strb = p2_q.strb;
+    out_in.w.last = p2_q.last;
   end
 
   fdm_fifo #(
-      .Width(WBits),
+      .Width($bits(out_ent_t)),
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i  (aclk_i),
@@ -221,9 +228,10 @@ module fdm_burst_w
   // ---------------------------------------------------------------------------
   // W output register
   // ---------------------------------------------------------------------------
-  w_chan_t w_q;
-  logic    w_valid_q;
-  logic    w_load;
+  w_chan_t              w_q;
+  logic    [ChBits-1:0] w_ch_q;
+  logic                 w_valid_q;
+  logic                 w_load;
 
   assign w_load  = !w_valid_q || w_ready_i;
   assign out_pop = w_load && !out_empty;
@@ -232,13 +240,18 @@ module fdm_burst_w
     if (!a_rst_ni) begin
       w_valid_q <= 1'b0;
       w_q       <= '0;
+      w_ch_q    <= '0;
     end else if (w_load) begin
       w_valid_q <= !out_empty;
-      if (!out_empty) w_q <= out_head;
+      if (!out_empty) begin
+        w_q    <= out_head.w;
+        w_ch_q <= out_head.ch;
+      end
     end
   end
 
   assign w_o       = w_q;
+  assign w_ch_o    = w_ch_q;
   assign w_valid_o = w_valid_q;
 
 `ifndef SYNTHESIS

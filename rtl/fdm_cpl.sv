@@ -17,9 +17,11 @@ module fdm_cpl
     input  b_chan_t                                      b_i,
     input  logic                                         b_valid_i,
     output logic                                         b_ready_o,
-    // AW handshakes on the bus, for the B count per ID
+    // AW and WLAST handshakes on the bus, for the B count per ID
     input  logic                                         aw_done_i,
     input  logic         [      IdBits-1:0]              aw_id_i,
+    input  logic                                         wlast_done_i,
+    input  logic         [      ChBits-1:0]              wlast_ch_i,
     // Tags from fdm_burst, one per grant in AW order
     input  logic                                         tag_valid_i,
     input  logic         [      ChBits-1:0]              tag_ch_i,
@@ -103,6 +105,8 @@ module fdm_cpl
   logic                   b_ready_q;
   logic                   aw_done_q;
   logic      [IdBits-1:0] aw_id_q;
+  logic                   wlast_done_q;
+  logic      [ChBits-1:0] wlast_ch_q;
   logic                   b_valid_q;
   logic      [IdBits-1:0] b_id_q;
   logic      [       1:0] b_resp_q;
@@ -113,17 +117,21 @@ module fdm_cpl
 
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
-      b_ready_q   <= 1'b0;
-      aw_done_q   <= 1'b0;
-      aw_id_q     <= '0;
-      b_valid_q   <= 1'b0;
-      tag_valid_q <= 1'b0;
+      b_ready_q    <= 1'b0;
+      aw_done_q    <= 1'b0;
+      aw_id_q      <= '0;
+      wlast_done_q <= 1'b0;
+      wlast_ch_q   <= '0;
+      b_valid_q    <= 1'b0;
+      tag_valid_q  <= 1'b0;
     end else begin
-      b_ready_q   <= 1'b1;  // BREADY always high: a B never waits
-      aw_done_q   <= aw_done_i;
-      aw_id_q     <= aw_id_i;
-      b_valid_q   <= b_valid_i && b_ready_q;
-      tag_valid_q <= tag_valid_i;
+      b_ready_q    <= 1'b1;  // BREADY always high: a B never waits
+      aw_done_q    <= aw_done_i;
+      aw_id_q      <= aw_id_i;
+      wlast_done_q <= wlast_done_i;
+      wlast_ch_q   <= wlast_ch_i;
+      b_valid_q    <= b_valid_i && b_ready_q;
+      tag_valid_q  <= tag_valid_i;
     end
   end
 
@@ -147,8 +155,10 @@ module fdm_cpl
 
   // ---------------------------------------------------------------------------
   // Per-channel tag FIFOs: a channel's writes share its AWID, so its Bs pop in order. A
-  // tag enters at the grant, before its AW goes out, so a B is taken only while the ID
-  // has more AW handshakes than Bs (aw_out_q); any other B is stray.
+  // tag enters at the grant, before its AW and W go out, so a B is taken only while the
+  // ID has more AW handshakes and more WLAST handshakes than Bs (aw_out_q, wlast_out_q),
+  // as a slave may answer only then; any other B is stray. A B taken early would free a
+  // slot whose write still sits in the AW or W order queue, and those would overflow.
   // ---------------------------------------------------------------------------
   logic [NumCh-1:0] flush;
   logic [NumCh-1:0] tag_push;
@@ -160,16 +170,25 @@ module fdm_cpl
   localparam int unsigned TagCntBits = $clog2(TagDepth + 1);
   logic [NumCh-1:0][TagCntBits-1:0] tag_count;
   logic [NumCh-1:0][  SlotBits-1:0] aw_out_q;  // AW handshakes minus Bs taken, per ID
+  logic [NumCh-1:0][  SlotBits-1:0] wlast_out_q;  // WLAST handshakes minus Bs taken
   logic [NumCh-1:0]                 aw_out_inc;
+  logic [NumCh-1:0]                 wlast_out_inc;
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_tags
-    assign tag_push[i]   = tag_valid_q && (tag_ch_q == ChBits'(i));
+    assign tag_push[i] = tag_valid_q && (tag_ch_q == ChBits'(i));
     assign aw_out_inc[i] = aw_done_q && (aw_id_q == IdBits'(i));
-    assign b_pop[i]      = b_valid_q && (b_id_q == IdBits'(i)) && (aw_out_q[i] != '0);
+    assign wlast_out_inc[i] = wlast_done_q && (wlast_ch_q == ChBits'(i));
+    assign b_pop[i] = b_valid_q && (b_id_q == IdBits'(i)) && (aw_out_q[i] != '0) &&
+        (wlast_out_q[i] != '0);
 
     always_ff @(posedge aclk_i or negedge a_rst_ni) begin
-      if (!a_rst_ni) aw_out_q[i] <= '0;
-      else aw_out_q[i] <= aw_out_q[i] + SlotBits'(aw_out_inc[i]) - SlotBits'(b_pop[i]);
+      if (!a_rst_ni) begin
+        aw_out_q[i]    <= '0;
+        wlast_out_q[i] <= '0;
+      end else begin
+        aw_out_q[i]    <= aw_out_q[i] + SlotBits'(aw_out_inc[i]) - SlotBits'(b_pop[i]);
+        wlast_out_q[i] <= wlast_out_q[i] + SlotBits'(wlast_out_inc[i]) - SlotBits'(b_pop[i]);
+      end
     end
 
     fdm_fifo #(
@@ -189,7 +208,8 @@ module fdm_cpl
     );
   end
 
-  // Unexpected B (no AW outstanding on its ID): dropped, frees nothing, sticky error bit.
+  // Unexpected B (no write on its ID past AW and WLAST and unanswered): dropped, frees
+  // nothing, sticky error bit.
   logic b_unexp;
   assign b_unexp = b_valid_q && !(|b_pop);
 
@@ -517,17 +537,22 @@ module fdm_cpl
     a_tag_count :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       tag_count[i] <= TagCntBits'(TagDepth));
-    // Every AW handshake has its tag, entered at the grant; a B taken pops one.
+    // Every AW and WLAST handshake has its tag, entered at the grant; a B taken pops one.
     a_aw_out_le_tags :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       int'(aw_out_q[i]) <= int'(tag_count[i]));
+    a_wlast_out_le_tags :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      int'(wlast_out_q[i]) <= int'(tag_count[i]));
     a_aw_out_le_slots :
-    assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(aw_out_q[i]) <= Cfg.WrSlots);
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+      int'(aw_out_q[i]) <= Cfg.WrSlots && int'(wlast_out_q[i]) <= Cfg.WrSlots);
     a_b_pop_has_tag :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni) b_pop[i] |-> !tags_empty[i]);
     a_flush_no_aw :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-      flush[i] |-> aw_out_q[i] == '0 && !aw_out_inc[i]);
+      flush[i] |-> aw_out_q[i] == '0 && !aw_out_inc[i] && wlast_out_q[i] == '0 &&
+        !wlast_out_inc[i]);
     a_flush_quiet :
     assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
       flush[i] |-> !tag_push[i] && !rd_issue_ch[i]);
@@ -544,7 +569,7 @@ module fdm_cpl
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) &rec_due);
   c_unexp_b :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) b_unexp);
-  // A B on an ID whose write is granted (tag in) but whose AW has not handshaken.
+  // A B on an ID whose write is granted (tag in) but not yet past AW and WLAST.
   c_b_before_aw :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
     b_unexp && !tags_empty[b_id_q[ChBits-1:0]]);

@@ -209,6 +209,7 @@ module fdm_top
   logic                                        axi_aw_valid;
   w_chan_t                                     axi_w;
   logic                                        axi_w_valid;
+  logic         [  ChBits-1:0]                 axi_w_ch;
   logic                                        axi_b_ready;
   ar_chan_t                                    axi_ar;
   logic                                        axi_ar_valid;
@@ -406,6 +407,7 @@ module fdm_top
       .w_o           (axi_w),
       .w_valid_o     (axi_w_valid),
       .w_ready_i     (m_axi_rsp.w_ready),
+      .w_ch_o        (axi_w_ch),
       .ch_state_i    (ch_state),
       .ch_active_i   (ch_active),
       .ch_flush_i    (ch_flush),
@@ -456,6 +458,8 @@ module fdm_top
       .b_ready_o     (axi_b_ready),
       .aw_done_i     (axi_aw_valid && m_axi_rsp.aw_ready),
       .aw_id_i       (axi_aw.id),
+      .wlast_done_i  (axi_w_valid && m_axi_rsp.w_ready && axi_w.last),
+      .wlast_ch_i    (axi_w_ch),
       .tag_valid_i   (tag_valid),
       .tag_ch_i      (tag_ch),
       .tag_rec_i     (tag_rec),
