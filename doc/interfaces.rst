@@ -154,7 +154,8 @@ record; ``tag_last`` marks the last data burst of a packet and then
 the packet for its completion record.
 
 Write slots, fdm_cpl -> fdm_burst, all registered. fdm_burst owns the count:
-+1 per data grant, minus ``slot_free`` and ``slot_release``.
++1 per data grant, minus ``slot_free`` and ``slot_release``; data is granted while the
+count is below WrSlots, records whatever it is.
 
 ================ ============================================================
 slot_free        pulse per B that retires a write and frees its slot

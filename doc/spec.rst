@@ -76,7 +76,6 @@ AXI address width              40                           32
 AXI ID width (ID = channel)    3                            1
 packet FIFO per channel        4 KiB, 256 rows              1 KiB, 128 rows
 writes in flight               16                           4
-slots kept for records         2                            1
 descriptors prefetched         4 per channel                4 per channel
 descriptor read                1 beat                       2 beats
 completion record write        1 beat                       2 beats, low half first
@@ -183,8 +182,7 @@ another published row). The grant takes a write slot and advances the cursor.
 The second stage also registers the cursor, buffer rows and rows granted after the
 burst, so the grant only selects them; a claimed buffer's rows are rounded up a
 cycle after the claim, so no wide add follows the slot or grant mux.
-Data bursts take a slot only while more than the reserved count are free. A
-packet's last data B that makes its record due does not free its slot: the slot
+Data bursts take any free slot; none is kept back for records. A packet's last data B that makes its record due does not free its slot: the slot
 passes to the record (``slot_hand``), whose grant takes none, so a record never
 waits for a slot, whatever data took meanwhile; the record's B frees it. A record
 dropped because its channel starts DRAINING frees its slot (``slot_release``, a
@@ -447,8 +445,8 @@ Containment rules
   at both ends and WSTRB masks both partial beats (asserted in ``fdm_burst_size``).
 * No burst crosses 4 KiB (asserted in ``fdm_burst_size`` and ``fdm_burst``).
 * AW issues only when every row of the burst is published, so W never waits.
-* Writes in flight never exceed the slots; data leaves the reserve to records
-  (asserted in ``fdm_burst``).
+* Writes in flight never exceed the slots, and data may use all of them: records take
+  none of their own (asserted in ``fdm_burst``).
 * Stream faults, descriptor faults and B or R errors halt or flag only their own
   channel; a HALTED channel discards so its FIFO cannot back up for ever.
 * A B on an ID with no write past both AW and WLAST left unanswered, or an R on an
@@ -694,7 +692,7 @@ cover point                         unit               event                    
 ``c_one_beat_masks``                fdm_burst_size     first and last mask on one beat             exists
 ``c_buf_end_clamp``                 fdm_burst_size     last burst set by the buffer, not packet    exists
 ``c_halt_discard``                  fdm_burst_size     row freed or status popped while HALTED     exists
-``c_reserve_holds_data``            fdm_burst          data request refused, record granted        exists
+``c_full_rec_granted``              fdm_burst          data refused at full count, record granted  exists
 ``c_slots_all_used``                fdm_burst          ``used = WrSlots``                          exists
 ``c_hand_data_waits``               fdm_burst          B hands its slot while data waits for one   exists
 ``c_release_many``                  fdm_cpl            several handed slots released in one cycle  exists

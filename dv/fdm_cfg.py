@@ -11,7 +11,6 @@ class Cfg:
     addr_bits: int
     fifo_bytes: int
     wr_slots: int
-    cpl_reserve: int
     prefetch: int
     id_bits: int
 
@@ -33,8 +32,8 @@ class Cfg:
 
 
 CFGS = {
-    "main": Cfg("main", 8, 128, 40, 4096, 16, 2, 4, 3),
-    "min": Cfg("min", 2, 64, 32, 1024, 4, 1, 4, 1),
+    "main": Cfg("main", 8, 128, 40, 4096, 16, 4, 3),
+    "min": Cfg("min", 2, 64, 32, 1024, 4, 4, 1),
 }
 
 

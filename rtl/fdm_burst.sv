@@ -125,12 +125,13 @@ module fdm_burst
   // ---------------------------------------------------------------------------
   // Write slots (R2): a data grant takes one, a B frees it. A packet's last data B hands
   // its slot to the packet's record instead, so records never wait for a slot and the
-  // record grant takes none; fdm_cpl releases a handed slot whose record it drops. The
-  // release is a registered count, so no wide sum sits on the grant path.
+  // record grant takes none; fdm_cpl releases a handed slot whose record it drops. So no
+  // slot is kept back: data takes any free one. The release is a registered count, so no
+  // wide sum sits on the grant path.
   // ---------------------------------------------------------------------------
   logic [SlotBits-1:0] used_q;  // data bursts, records and handed slots
   logic [SlotBits-1:0] used_d;
-  logic                data_ok_q;  // more than the completion reserve is free
+  logic                data_ok_q;  // a slot is free
   logic                slot_dec;
   logic                rec_full;
   logic                rec_grant;
@@ -149,10 +150,10 @@ module fdm_burst
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
       used_q    <= '0;
-      data_ok_q <= (Cfg.WrSlots > Cfg.CplReserve);
+      data_ok_q <= 1'b1;
     end else begin
       used_q    <= used_d;
-      data_ok_q <= used_d < SlotBits'(Cfg.WrSlots - Cfg.CplReserve);
+      data_ok_q <= used_d < SlotBits'(Cfg.WrSlots);
     end
   end
 
@@ -304,8 +305,8 @@ module fdm_burst
       .w_o             (w_o),
       .w_valid_o       (w_valid_o),
       .w_ready_i       (w_ready_i),
-      .rd_en_o         (rd_en_o),
       .w_ch_o          (w_ch_o),
+      .rd_en_o         (rd_en_o),
       .rd_addr_o       (rd_addr_o),
       .rd_data_i       (rd_data_i)
   );
@@ -359,9 +360,12 @@ module fdm_burst
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(used_q) <= Cfg.WrSlots);
   a_slot_free_known :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) slot_free_i |-> used_q != '0);
-  a_data_reserve :
+  a_data_slot :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
-    data_grant |-> int'(used_q) < Cfg.WrSlots - Cfg.CplReserve);
+    data_grant |-> int'(used_q) < Cfg.WrSlots);
+  // A record is never held: it is granted in the cycle it is offered.
+  a_rec_not_held :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) rec_valid_i |-> rec_grant);
   a_aw_no_overflow :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) any_grant |-> !awq_full);
   // Records queued for W hold slots, so a record grant always finds a record entry.
@@ -374,12 +378,12 @@ module fdm_burst
   a_wlast :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     w_fire |-> !chk_len_empty && (w_o.last == (chk_beat_q == chk_len)));
+  a_w_ch :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) w_fire |-> w_ch_o == chk_ch);
   a_aw_4k :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     aw_valid_o |-> int'(aw_o.addr[11:OffBits]) + int'(aw_o.len) < PageBeats);
   a_chk_len_count :
-  a_w_ch :
-  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) w_fire |-> w_ch_o == chk_ch);
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     any_grant |-> !chk_len_full && chk_len_count <= used_q);
   a_awq_count :
@@ -407,7 +411,7 @@ module fdm_burst
 
   c_hand_data_waits :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) slot_hand_i && (req != '0) && !data_ok_q);
-  c_reserve_holds_data :
+  c_full_rec_granted :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) (req != '0) && !data_ok_q && rec_grant);
   c_slots_all_used :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) used_q == SlotBits'(Cfg.WrSlots));

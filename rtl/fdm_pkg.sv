@@ -7,14 +7,13 @@ package fdm_pkg;
   // Configuration
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    int unsigned NumCh;       // channels (stream ports)
-    int unsigned DataBits;    // AXI data width = packet FIFO row width
-    int unsigned AddrBits;    // AXI address width
-    int unsigned FifoBytes;   // packet FIFO per channel
-    int unsigned WrSlots;     // writes in flight, data and completion together
-    int unsigned CplReserve;  // slots only completion records may take
-    int unsigned Prefetch;    // descriptor slots per channel
-    int unsigned IdBits;      // AXI ID width (ID = channel)
+    int unsigned NumCh;      // channels (stream ports)
+    int unsigned DataBits;   // AXI data width = packet FIFO row width
+    int unsigned AddrBits;   // AXI address width
+    int unsigned FifoBytes;  // packet FIFO per channel
+    int unsigned WrSlots;    // writes in flight, data and completion together
+    int unsigned Prefetch;   // descriptor slots per channel
+    int unsigned IdBits;     // AXI ID width (ID = channel)
   } fdm_cfg_t;
 
   localparam fdm_cfg_t CfgMain = '{
@@ -23,7 +22,6 @@ package fdm_pkg;
       AddrBits: 40,
       FifoBytes: 4096,
       WrSlots: 16,
-      CplReserve: 2,
       Prefetch: 4,
       IdBits: 3
   };
@@ -34,7 +32,6 @@ package fdm_pkg;
       AddrBits: 32,
       FifoBytes: 1024,
       WrSlots: 4,
-      CplReserve: 1,
       Prefetch: 4,
       IdBits: 1
   };

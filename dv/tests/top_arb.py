@@ -40,13 +40,18 @@ async def share_run(dut, seed, weights, rounds, label):
     cfg, rng = env.cfg, env.rng
     weights = weights[cfg.name]
     total_weight = sum(weights)
-    burst_beats = DEF_MAX_BURST // cfg.beat_bytes
+    # A FIFO holds more bursts than the write slots, so a channel never has its whole FIFO
+    # granted and runs out of requests while it owns the turn.
+    burst_bytes = DEF_MAX_BURST
+    while cfg.fifo_bytes // burst_bytes <= cfg.wr_slots:
+        burst_bytes //= 2
+    burst_beats = burst_bytes // cfg.beat_bytes
     w_stall = w_stall_for(cfg, weights)
     env.mem.set_backpressure(w=1.0)
     packets = {}
     for ch in range(cfg.num_ch):
-        await env.setup_channel(ch, ring_log2=4, weight=weights[ch])
-        length = (rounds * weights[ch] + 4) * DEF_MAX_BURST
+        await env.setup_channel(ch, ring_log2=4, weight=weights[ch], max_burst=burst_bytes)
+        length = (rounds * weights[ch] + 4) * burst_bytes
         env.post(ch, env.alloc(length, align=4096), length)
         await env.write_tail(ch)
         packets[ch] = [rng.randbytes(length)]
@@ -179,7 +184,7 @@ async def w_back_to_back(dut):
     env.mem.ram.write_if.aw_channel.queue_occupancy_limit = -1
     monitor = WDrain(dut)
     cocotb.start_soon(monitor.run())
-    data_slots = cfg.wr_slots - cfg.cpl_reserve
+    data_slots = cfg.wr_slots   # records take no slot of their own
     for ch in range(cfg.num_ch):
         await env.setup_channel(ch, ring_log2=5)
     figures = []

@@ -278,7 +278,7 @@ async def slot_pressure(dut, seed, b_latency, lengths_of, offsets_of, hold_ns):
     await env.start()
     cfg, rng = env.cfg, env.rng
     count = 12 if cfg.num_ch > 2 else 32
-    data_slots = cfg.wr_slots - cfg.cpl_reserve
+    data_slots = cfg.wr_slots   # records take no slot of their own
     plans = {}
     for ch in range(cfg.num_ch):
         plans[ch] = lengths_of(env, count)

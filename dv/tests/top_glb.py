@@ -185,7 +185,7 @@ async def stray_b_response(dut):
     for task in tasks:
         await task
     await env.check()
-    data_slots = cfg.wr_slots - cfg.cpl_reserve
+    data_slots = cfg.wr_slots   # records take no slot of their own
     cocotb.log.info("full rate: writes in flight peaked at %d of %d slots",
                     env.mem.max_in_flight, cfg.wr_slots)
     assert data_slots <= env.mem.max_in_flight <= cfg.wr_slots, \
