@@ -182,8 +182,9 @@ another published row). The grant takes a write slot and advances the cursor.
 The second stage also registers the cursor, buffer rows and rows granted after the
 burst, so the grant only selects them; a claimed buffer's rows are rounded up a
 cycle after the claim, so no wide add follows the slot or grant mux.
-Data bursts take any free slot; none is kept back for records. A packet's last data B that makes its record due does not free its slot: the slot
-passes to the record (``slot_hand``), whose grant takes none, so a record never
+Data bursts take any free slot; none is kept back for records. A packet's last
+data B that makes its record due does not free its slot: the slot passes to the
+record (``slot_hand``), whose grant takes none, so a record never
 waits for a slot, whatever data took meanwhile; the record's B frees it. A record
 dropped because its channel starts DRAINING frees its slot (``slot_release``, a
 registered count). Records are granted ahead of data. WSTRB is the first-beat mask
@@ -196,7 +197,8 @@ counts per ID), as a slave may answer only then; any other B, one for a write st
 held on AW or W included, is stray. A B taken early would free a slot whose write still
 holds an AW or W order queue entry. When the last data B of a packet returns and every
 B of the packet was OKAY, the record is built from the packet-info store at the slot's
-record address and requested. HEAD advances only on an OKAY record B whose index equals HEAD.
+record address and requested. HEAD advances only on an OKAY record B whose index
+equals HEAD.
 
 AXI master usage: AWID/ARID = channel, INCR, AxSIZE = bus width, AxLOCK, AxCACHE,
 AxPROT, AxQOS = 0; BREADY and RREADY are always high (R space is reserved before
@@ -432,8 +434,8 @@ bit  flag      set when
 Drop counts, under the drop policy (packet accepted and discarded to TLAST):
 DROP_BEHIND when a packet starts RUNNING with no token while descriptors are posted
 beyond the tokens sent (TAIL differs from the index of the next token, as ``fdm_desc``
-last reported it, and no rejected descriptor has stopped the fetch); DROP_NODESC when it starts with no token and none posted, or the
-channel not RUNNING. DROP_RUNT when a packet ends before its commit point (rewound,
+last reported it, and no rejected descriptor has stopped the fetch); DROP_NODESC when
+it starts with no token and none posted, or the channel not RUNNING. DROP_RUNT when a packet ends before its commit point (rewound,
 token kept, no record). The posted bit crosses in the core-to-stream control snapshot,
 so it lags TAIL writes and token sends by a transfer: a drop within that window may
 count in either.
@@ -450,8 +452,8 @@ Containment rules
 * Stream faults, descriptor faults and B or R errors halt or flag only their own
   channel; a HALTED channel discards so its FIFO cannot back up for ever.
 * A B on an ID with no write past both AW and WLAST left unanswered, or an R on an
-  ID with no read outstanding, is consumed, frees nothing and sets a GLB_ERR bit; reads retire by beat
-  count, and RLAST on the wrong beat is RD_LAST.
+  ID with no read outstanding, is consumed, frees nothing and sets a GLB_ERR bit;
+  reads retire by beat count, and RLAST on the wrong beat is RD_LAST.
 * VALID and payload hold until READY on every master channel (asserted).
 
 Register map
