@@ -1,6 +1,7 @@
 """Register block through Wishbone: reset values, access types, SEL, ERR cases, saturating
 writes (design review R9) and ring registers refused outside DISABLED (R5)."""
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import fdm_cfg
 from fdm_cfg import (CH_BASE, CH_REGS, CH_STRIDE, CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL,
@@ -284,8 +285,13 @@ async def ring_registers_locked_outside_disabled(dut):
         await env.send(ch, rng.randbytes(length))
     await try_ring_writes(env, ch, "while RUNNING")
     await env.streams_idle()
-    # Stream idle, bursts and records still waiting for B: pause, then try again.
-    in_flight = records_outstanding(env, ch)
+    # Stream idle, bursts and records still waiting for B: pause, then try again. The last
+    # packets' records follow their data Bs, so wait for one to be on the bus.
+    for _ in range(2000):
+        in_flight = records_outstanding(env, ch)
+        if in_flight:
+            break
+        await RisingEdge(dut.aclk)
     env.ctrl[ch] &= ~CTRL_ENABLE
     await env.ch_write(ch, "CTRL", env.ctrl[ch])
     assert in_flight, "stimulus: no record in flight when the channel was paused"
