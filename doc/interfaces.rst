@@ -64,8 +64,9 @@ pk_runt      with ``pk_last``: the packet never committed; the packer rewinds
 pk_bytes     with ``pk_last``: bytes written (after truncation)
 pk_flags     with ``pk_last``: ``fdm_flags_t`` of the packet
 pk_ts        with ``pk_last``: time stamp sampled at the first beat's handshake
-pk_ready     packer can take a beat: row space, status FIFO space (at last),
-             and no row write pending from the previous beat
+pk_ready     packer can take a beat: row space, status FIFO space (at a last
+             beat that is not a runt), and no row write pending from the
+             previous beat
 ============ ===================================================================
 
 ``tok_valid/len/off`` is the head of the token FIFO (stream side); the
@@ -73,8 +74,9 @@ ingress pops it with ``tok_pop`` (pulse) in the cycle of the handshake of
 ``pk_last && !pk_runt``. A runt keeps its token. Bytes past ``tok_len`` are
 discarded and set ``trunc``.
 
-``s_run`` (channel RUNNING), ``s_stall`` (policy), ``s_runt_min``,
-``s_idle_gap`` come from the core through a handshake snapshot. ``s_flush`` is
+``s_run`` (channel RUNNING), ``s_stall`` (policy), ``s_posted`` (TAIL differs from
+the next token's index, from fdm_desc ``posted``), ``s_runt_min``, ``s_idle_gap`` come
+from the core through a handshake snapshot. ``s_flush`` is
 high while the stream half of the FIFO is being flushed for a soft reset; the
 ingress then discards the open packet to its end (framing kept) and sends no
 ``pk_*`` beats for it. The ingress also discards the open packet after its
@@ -115,6 +117,9 @@ ring_base/log2 latched per channel on ``ch_start[i]``
 tail           live from the control snapshot
 head           from fdm_cpl
 tok_push/len   one pulse per valid descriptor, in ring order (off = addr[OFF-1:0])
+posted         level, registered: TAIL differs from the ring index of the next
+               token to send and no poison slot has stopped fetching (for
+               DROP_BEHIND)
 hd_*           oldest valid prefetch slot not yet popped: buffer address, length,
                record address (latched base + 16 x slot);
                ``hd_valid`` low when the oldest slot is poison or there is none
@@ -139,8 +144,8 @@ Record request, fdm_cpl -> fdm_burst: ``rec_valid/rec_ready`` with
 ``rec_ch``, ``rec_addr`` (16-byte aligned) and ``rec_data`` (128 bits:
 [63:0] time stamp, [95:64] bytes, [127:96] status word). The handshake is the
 grant: the record takes the slot its packet's last data B handed it, no new one,
-so ``rec_ready`` is tied high; it enters the W order queue and on 64-bit data is
-a two-beat burst, low half first.
+so ``rec_ready`` is tied high (``fdm_cpl`` asserts it for every request); it enters
+the W order queue and on 64-bit data is a two-beat burst, low half first.
 
 Tags, fdm_burst -> fdm_cpl: one ``tag_valid`` pulse per grant, data or record,
 in grant order (= AW order), within a cycle of the grant. ``tag_rec`` marks a
@@ -149,7 +154,8 @@ record; ``tag_last`` marks the last data burst of a packet and then
 the packet for its completion record.
 
 Write slots, fdm_cpl -> fdm_burst, all registered. fdm_burst owns the count:
-+1 per data grant, minus ``slot_free`` and ``slot_release``.
++1 per data grant, minus ``slot_free`` and ``slot_release``; data is granted while the
+count is below WrSlots, records whatever it is.
 
 ================ ============================================================
 slot_free        pulse per B that retires a write and frees its slot
@@ -157,10 +163,15 @@ slot_hand        pulse per last data B that makes a record due (all OKAY,
                  RUNNING or PAUSED): the slot passes to the record and is freed
                  by the record's B; fdm_burst uses it in checks only
 slot_release     count (0..WrSlots) of handed slots freed without a record: the
-                 channel started DRAINING while the record was due, read or queued
+                 channel started DRAINING while the record was due or read
 ================ ============================================================
 
-A B with no tag outstanding on its ID frees nothing and sets ``unexp_b``.
+AW and WLAST handshakes, bus -> fdm_cpl, registered in fdm_cpl: ``aw_done`` (AWVALID
+and AWREADY) with AWID, ``wlast_done`` (WVALID, WREADY and WLAST) with ``w_ch``, the
+channel fdm_burst sends beside each W beat. Per ID it counts AW handshakes minus Bs taken
+and WLAST handshakes minus Bs taken (0..WrSlots each, flops); a B is taken, and pops its
+tag, only while both are non-zero. Any other B, also one for a write whose tag is in but
+whose AW or WLAST is still held, frees nothing and sets ``unexp_b``.
 
 Channel state (fdm_cpl, aclk)
 -----------------------------

@@ -76,7 +76,6 @@ AXI address width              40                           32
 AXI ID width (ID = channel)    3                            1
 packet FIFO per channel        4 KiB, 256 rows              1 KiB, 128 rows
 writes in flight               16                           4
-slots kept for records         2                            1
 descriptors prefetched         4 per channel                4 per channel
 descriptor read                1 beat                       2 beats
 completion record write        1 beat                       2 beats, low half first
@@ -171,7 +170,8 @@ k is the memory beat at the buffer's beat address + k. ``wr_ptr`` runs ahead of
 ``commit_ptr`` until the commit point; a runt rewinds ``wr_ptr``. The published
 pointer steps one row per ``s_clk`` toward ``commit_ptr`` and never past the end
 row of the oldest status entry the core has not popped. FIFO full back-pressures
-TREADY whatever the policy.
+TREADY whatever the policy; a full status FIFO holds only a committed packet's last
+beat, never a runt's (idle close included), which pushes no status.
 
 *Burst.* Per channel, two registered stages size the next burst:
 
@@ -182,18 +182,23 @@ another published row). The grant takes a write slot and advances the cursor.
 The second stage also registers the cursor, buffer rows and rows granted after the
 burst, so the grant only selects them; a claimed buffer's rows are rounded up a
 cycle after the claim, so no wide add follows the slot or grant mux.
-Data bursts take a slot only while more than the reserved count are free. A
-packet's last data B that makes its record due does not free its slot: the slot
-passes to the record (``slot_hand``), whose grant takes none, so a record never
+Data bursts take any free slot; none is kept back for records. A packet's last
+data B that makes its record due does not free its slot: the slot passes to the
+record (``slot_hand``), whose grant takes none, so a record never
 waits for a slot, whatever data took meanwhile; the record's B frees it. A record
 dropped because its channel starts DRAINING frees its slot (``slot_release``, a
 registered count). Records are granted ahead of data. WSTRB is the first-beat mask
 AND the last-beat mask, the last also clamped to the buffer end.
 
 *Completion.* All writes of a channel share its AWID, so its Bs pop its tag FIFO in
-order. When the last data B of a packet returns and every B of the packet was
-OKAY, the record is built from the packet-info store at the slot's record address
-and requested. HEAD advances only on an OKAY record B whose index equals HEAD.
+order. A tag enters at the grant, before its AW and W go out, so a B is taken only
+while its ID has more AW handshakes and more WLAST handshakes than Bs taken (flop
+counts per ID), as a slave may answer only then; any other B, one for a write still
+held on AW or W included, is stray. A B taken early would free a slot whose write still
+holds an AW or W order queue entry. When the last data B of a packet returns and every
+B of the packet was OKAY, the record is built from the packet-info store at the slot's
+record address and requested. HEAD advances only on an OKAY record B whose index
+equals HEAD.
 
 AXI master usage: AWID/ARID = channel, INCR, AxSIZE = bus width, AxLOCK, AxCACHE,
 AxPROT, AxQOS = 0; BREADY and RREADY are always high (R space is reserved before
@@ -223,7 +228,7 @@ packet status, stream -> core   4-entry gray-pointer flop FIFO   ``fdm_pktfifo``
                                                                  ``u_status_fifo``
 tokens, core -> stream          4-entry gray-pointer flop FIFO   ``fdm_pktfifo``
                                                                  ``u_token_fifo``
-run, policy, RUNT_MIN,          handshake bundle, latest wins    ``fdm_pktfifo``
+run, policy, posted, RUNT_MIN,  handshake bundle, latest wins    ``fdm_pktfifo``
 IDLE_GAP, core -> stream                                         ``u_ctl_sync``
 flush request / acknowledge     2-flop levels, four-phase        ``fdm_pktfifo``
                                                                  ``u_flush_req_sync``,
@@ -426,9 +431,14 @@ bit  flag      set when
                closed and the next beat starts a new one
 ==== ========= =================================================================
 
-Drop counts: DROP_NODESC when a packet starts with no token or the channel not
-RUNNING under the drop policy (accepted and discarded to TLAST); DROP_RUNT when a
-packet ends before its commit point (rewound, token kept, no record).
+Drop counts, under the drop policy (packet accepted and discarded to TLAST):
+DROP_BEHIND when a packet starts RUNNING with no token while descriptors are posted
+beyond the tokens sent (TAIL differs from the index of the next token, as ``fdm_desc``
+last reported it, and no rejected descriptor has stopped the fetch); DROP_NODESC when
+it starts with no token and none posted, or the channel not RUNNING. DROP_RUNT when a packet ends before its commit point (rewound,
+token kept, no record). The posted bit crosses in the core-to-stream control snapshot,
+so it lags TAIL writes and token sends by a transfer: a drop within that window may
+count in either.
 
 Containment rules
 ~~~~~~~~~~~~~~~~~
@@ -437,12 +447,13 @@ Containment rules
   at both ends and WSTRB masks both partial beats (asserted in ``fdm_burst_size``).
 * No burst crosses 4 KiB (asserted in ``fdm_burst_size`` and ``fdm_burst``).
 * AW issues only when every row of the burst is published, so W never waits.
-* Writes in flight never exceed the slots; data leaves the reserve to records
-  (asserted in ``fdm_burst``).
+* Writes in flight never exceed the slots, and data may use all of them: records take
+  none of their own (asserted in ``fdm_burst``).
 * Stream faults, descriptor faults and B or R errors halt or flag only their own
   channel; a HALTED channel discards so its FIFO cannot back up for ever.
-* A B or R on an ID with nothing outstanding is consumed, frees nothing and sets a
-  GLB_ERR bit; reads retire by beat count, and RLAST on the wrong beat is RD_LAST.
+* A B on an ID with no write past both AW and WLAST left unanswered, or an R on an
+  ID with no read outstanding, is consumed, frees nothing and sets a GLB_ERR bit;
+  reads retire by beat count, and RLAST on the wrong beat is RD_LAST.
 * VALID and payload hold until READY on every master channel (asserted).
 
 Register map
@@ -470,8 +481,9 @@ offset name       access reset        fields
                                       a new event in the cycle of its clear wins
 0x014  IRQ_ENABLE RW     0            same bits; ``irq`` = OR of STATUS AND ENABLE, registered
 0x018  TIME_PRE   RW     0            [15:0] one coalescing tick every TIME_PRE + 1 ``wb_clk``
-0x01C  GLB_ERR    RO     0            [0] B on an ID with no write outstanding, [1] R on an ID
-                                      with no read outstanding; sticky until ``aresetn``
+0x01C  GLB_ERR    RO     0            [0] B on an ID with no write past AW and WLAST unanswered,
+                                      [1] R on an ID with no read outstanding; sticky until
+                                      ``aresetn``
 ====== ========== ====== ============ ==========================================================
 
 Channel page
@@ -529,8 +541,9 @@ ERR, with no effect:
 * a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above),
   or while a requested soft reset is pending;
 * a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending;
-* a CTRL write with enable = 1 when the ring would pass the top of the address space
-  (base + 16 x 2^RING_LOG2 > 2^AddrBits).
+* a CTRL write with enable = 1 while DISABLED if the ring passes the top of the
+  address space: RING_BASE + 16 x 2^RING_LOG2 > 2^AddrBits (it may end exactly at the
+  top). The check is a flag registered after each ring register write.
 
 A soft reset is pending, and CTRL.soft_reset reads 1, from the request until the
 cycle after its echo, and also for resets the control domain did not request: from
@@ -678,15 +691,17 @@ cover point                         unit               event                    
 ``c_runt_end``                      fdm_ingress        runt ends                                   exists
 ``c_stall_hold``                    fdm_ingress        first beat held by the stall policy         exists
 ``c_flush_mid``                     fdm_ingress        flush while a claimed packet is open        exists
+``c_drop_behind``                   fdm_ingress        drop counted in DROP_BEHIND                 exists
 ``c_pub_capped``                    fdm_pktfifo        published pointer held at the oldest end    exists
 ``c_rows_full``                     fdm_pktfifo        ``pk_ready`` low for row space              exists
 ``c_residue_row``                   fdm_pktfifo        last beat leaves a partial row to write     exists
-``c_status_full``                   fdm_pktfifo        last beat waits for a status entry          exists
+``c_status_full``                   fdm_pktfifo        committed last beat waits for a status slot exists
+``c_runt_status_full``              fdm_pktfifo        runt ends while the status FIFO is full     exists
 ``c_page_split``                    fdm_burst_size     ``n`` set by the page limit                 exists
 ``c_one_beat_masks``                fdm_burst_size     first and last mask on one beat             exists
 ``c_buf_end_clamp``                 fdm_burst_size     last burst set by the buffer, not packet    exists
 ``c_halt_discard``                  fdm_burst_size     row freed or status popped while HALTED     exists
-``c_reserve_holds_data``            fdm_burst          data request refused, record granted        exists
+``c_full_rec_granted``              fdm_burst          data refused at full count, record granted  exists
 ``c_slots_all_used``                fdm_burst          ``used = WrSlots``                          exists
 ``c_hand_data_waits``               fdm_burst          B hands its slot while data waits for one   exists
 ``c_release_many``                  fdm_cpl            several handed slots released in one cycle  exists
@@ -699,12 +714,14 @@ cover point                         unit               event                    
 ``c_err_in_drain``                  fdm_chctl          cause recorded after the drain began        exists
 ``c_drain_from_*``                  fdm_chctl          DRAINING entered from each of four states   exists
 ``c_head_wrap``                     fdm_chctl          HEAD 0xFFFF -> 0                            exists
-``c_rec_drop``                      fdm_cpl            record request dropped by ``rec_drop``      exists
+``c_rec_drop``                      fdm_cpl            record read dropped as it lands             exists
 ``c_all_rec_due``                   fdm_cpl            every channel has a record due (main)       exists
-``c_unexp_b``                       fdm_cpl            B with nothing outstanding                  exists
+``c_unexp_b``                       fdm_cpl            B with no write past AW and WLAST pending   exists
+``c_b_before_aw``                   fdm_cpl            stray B while a write waits for AW or WLAST exists
 ``c_w1c_meets_set``                 fdm_wb             clear and new event in one cycle            exists
 ``c_coal_count``, ``c_coal_time``   fdm_wb_irq         ``hit_count``; ``hit_time``                 exists
 ``c_ring_wr_locked``                fdm_wb_ch          ring register written while enabled         exists
+``c_ring_wrap_refused``             fdm_wb_ch          enable refused: ring passes the top         exists
 =================================== ================== =========================================== ======
 
 The covers are counted by Verilator with ``--coverage-user`` in a coverage run, which
@@ -778,8 +795,9 @@ Departures from the architecture plan
        one handed to its record), so WrSlots would do; the store keeps twice that until
        the bound after a halt is proved, and asserts it (``a_pkt_no_overflow``). The
        plan lists no RAM here.
-   * - A two-entry record request queue in ``fdm_cpl`` and a record data queue in
-       ``fdm_burst_w`` as deep as the write slots.
+   * - One record request register in ``fdm_cpl`` after the packet-info read, taken by
+       ``fdm_burst`` in the cycle it is offered (``a_rec_taken``), and a record data
+       queue in ``fdm_burst_w`` as deep as the write slots.
      - With a shallower data queue, records waited behind data bursts' W under full
        load (68 cycles measured); now one record leaves per cycle and the full-load
        maximum is measured by ``top_bench::throughput``.

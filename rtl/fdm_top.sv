@@ -156,6 +156,7 @@ module fdm_top
   logic         [   NumCh-1:0]                 tok_push;
   logic         [   NumCh-1:0][   LenBits-1:0] tok_push_len;
   logic         [   NumCh-1:0][   OffBits-1:0] tok_push_off;
+  logic         [   NumCh-1:0]                 posted;
 
   // Head descriptor, fdm_desc -> fdm_burst
   logic         [   NumCh-1:0]                 hd_valid;
@@ -208,6 +209,7 @@ module fdm_top
   logic                                        axi_aw_valid;
   w_chan_t                                     axi_w;
   logic                                        axi_w_valid;
+  logic         [  ChBits-1:0]                 axi_w_ch;
   logic                                        axi_b_ready;
   ar_chan_t                                    axi_ar;
   logic                                        axi_ar_valid;
@@ -240,6 +242,7 @@ module fdm_top
     // ingress <-> packet FIFO, stream domain
     logic                      s_run;
     logic                      s_stall;
+    logic                      s_posted;
     logic       [RuntBits-1:0] s_runt_min;
     logic       [ GapBits-1:0] s_idle_gap;
     logic                      s_flush;
@@ -274,6 +277,7 @@ module fdm_top
         .ts_i           (s_ts[i]),
         .run_i          (s_run),
         .stall_i        (s_stall),
+        .posted_i       (s_posted),
         .runt_min_i     (s_runt_min),
         .idle_gap_i     (s_idle_gap),
         .flush_i        (s_flush),
@@ -320,6 +324,7 @@ module fdm_top
         .tok_pop_i     (tok_pop),
         .s_run_o       (s_run),
         .s_stall_o     (s_stall),
+        .s_posted_o    (s_posted),
         .s_runt_min_o  (s_runt_min),
         .s_idle_gap_o  (s_idle_gap),
         .s_flush_o     (s_flush),
@@ -327,6 +332,7 @@ module fdm_top
         .a_rst_ni      (a_rst_n),
         .ctl_run_i     (ch_run[i]),
         .ctl_stall_i   (ctl[i].stall),
+        .ctl_posted_i  (posted[i]),
         .ctl_runt_min_i(ctl[i].runt_min),
         .ctl_idle_gap_i(ctl[i].idle_gap),
         .tok_push_i    (tok_push[i]),
@@ -374,6 +380,7 @@ module fdm_top
       .tok_push_o    (tok_push),
       .tok_len_o     (tok_push_len),
       .tok_off_o     (tok_push_off),
+      .posted_o      (posted),
       .hd_valid_o    (hd_valid),
       .hd_addr_o     (hd_addr),
       .hd_len_o      (hd_len),
@@ -400,6 +407,7 @@ module fdm_top
       .w_o           (axi_w),
       .w_valid_o     (axi_w_valid),
       .w_ready_i     (m_axi_rsp.w_ready),
+      .w_ch_o        (axi_w_ch),
       .ch_state_i    (ch_state),
       .ch_active_i   (ch_active),
       .ch_flush_i    (ch_flush),
@@ -448,6 +456,10 @@ module fdm_top
       .b_i           (m_axi_rsp.b),
       .b_valid_i     (m_axi_rsp.b_valid),
       .b_ready_o     (axi_b_ready),
+      .aw_done_i     (axi_aw_valid && m_axi_rsp.aw_ready),
+      .aw_id_i       (axi_aw.id),
+      .wlast_done_i  (axi_w_valid && m_axi_rsp.w_ready && axi_w.last),
+      .wlast_ch_i    (axi_w_ch),
       .tag_valid_i   (tag_valid),
       .tag_ch_i      (tag_ch),
       .tag_rec_i     (tag_rec),
