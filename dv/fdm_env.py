@@ -105,10 +105,11 @@ class BusLog:
                                   int(dut.m_axi_bresp.value)))
 
     def max_in_flight(self):
-        """Writes the master has started (AWVALID up) and not yet seen B for."""
+        """Writes the master has started (AWVALID up) and not yet seen B for; a B retires
+        its write before an AW of the same cycle counts."""
         events = [(c, 1) for c, *_ in self.aw_rise] + [(c, -1) for c, *_ in self.b_hs]
         level = peak = 0
-        for _, step in sorted(events, key=lambda e: (e[0], -e[1])):
+        for _, step in sorted(events):
             level += step
             peak = max(peak, level)
         return peak

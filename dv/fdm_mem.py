@@ -464,6 +464,11 @@ class FdmMemory:
                 continue
             was_reset = False
 
+            # a B retires its write before an AW in the same cycle counts: a true count
+            b_hs = _int(s["bvalid"].value) == 1 and _int(s["bready"].value) == 1
+            if b_hs:
+                self.in_flight -= 1
+
             aw_valid = _int(s["awvalid"].value) == 1
             if aw_valid:
                 aw = (_int(s["awid"].value), _int(s["awaddr"].value), _int(s["awlen"].value),
@@ -514,13 +519,12 @@ class FdmMemory:
                 if self._w_owed:
                     self.w_bubble += 1
 
-            if _int(s["bvalid"].value) == 1 and _int(s["bready"].value) == 1:
+            if b_hs:
                 bid = _int(s["bid"].value)
                 waiting = self._b_wait.get(bid)
                 index = waiting.pop(0) if waiting else None
                 self.b_log.append({"cycle": self.cycle, "id": bid,
                                    "resp": _int(s["bresp"].value), "aw": index})
-                self.in_flight -= 1
 
             if _int(s["arvalid"].value) == 1:
                 ar = (_int(s["arid"].value), _int(s["araddr"].value), _int(s["arlen"].value),
