@@ -272,6 +272,21 @@ class FdmMemory:
             await edge
             stage.tick(self.cycle)
 
+    def hold_awready(self):
+        """Hold AWREADY low from the next cycle until release_awready(); the random
+        back-pressure is suspended meanwhile."""
+        channel = self.ram.write_if.aw_channel
+        self._aw_pauses = channel._pause_generator
+        channel.clear_pause_generator()
+        channel.pause = True
+
+    def release_awready(self):
+        channel = self.ram.write_if.aw_channel
+        channel.pause = False
+        if getattr(self, "_aw_pauses", None) is not None:
+            channel.set_pause_generator(self._aw_pauses)
+        self._aw_pauses = None
+
     def stray_b(self, bid, resp="OKAY"):
         """Queue one B on bid that answers no AW; the caller picks an ID with nothing
         outstanding. in_flight is raised here so the monitor's decrement at the B

@@ -1,11 +1,12 @@
 """Stray B and R responses (GLB_ERR, nothing else disturbed, no slot lost), also while another
-channel drains a soft reset, and R beats of two IDs interleaved inside their bursts, at the
-top level against the model."""
+channel drains a soft reset or while its own write waits for AWREADY, and R beats of two IDs
+interleaved inside their bursts, at the top level against the model."""
 import cocotb
 from cocotb.triggers import RisingEdge, Timer, with_timeout
 
-from fdm_cfg import CTRL_SOFT_RESET, REG_GLB_ERR, State
-from fdm_env import BUF_REGION, FdmEnv, cfg_from_env, test_seed, to_int
+from fdm_cfg import CTRL_SOFT_RESET, REG_GLB_ERR, Cause, State
+from fdm_env import (BUF_REGION, FdmEnv, assert_no_record, cfg_from_env, status, test_seed,
+                     to_int)
 from fdm_model import FdmModel
 
 MAX_CYCLES = 150_000
@@ -521,3 +522,100 @@ async def stray_b_r_beside_drain_b(dut):
     the stray R in the cycle of a real B, the stray B in the cycle after one real B and in
     the cycle before the next."""
     await drain_with_strays(dut, 9705, beside_real_b=True)
+
+
+# --------------------------------------------------- stray B while the write's AW is held
+
+AW_HOLD_CYCLES = 50
+
+
+def aw_valid_of(dut, ch):
+    return dut.m_axi_awvalid.value == 1 and to_int(dut.m_axi_awid.value) == ch
+
+
+async def aw_held_with_strays(dut, seed, strays, data_resp=None):
+    """Channel 0's write is granted while AWREADY is held low; `strays` OKAY Bs on its ID
+    arrive before any AW of it has handshaken. They answer no write: GLB_ERR[0], and
+    nothing else changes. data_resp: the error the data's own B carries. One stray: one
+    one-burst packet; four: one-beat bursts, so that more bursts than slots are ready."""
+    env = FdmEnv(dut, test_seed(seed), max_cycles=MAX_CYCLES, mem_args={"b_latency": (10, 30)})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    ch = 0
+    many = strays > 1
+    length = (64 if cfg.num_ch > 2 else 32) * cfg.beat_bytes if many else 64
+    await env.setup_channel(ch, ring_log2=3, max_burst=cfg.beat_bytes if many else None)
+    addr, = await env.post_buffers(ch, [length])
+    if data_resp:
+        env.model.error_range(addr, addr + length, data_resp)
+        env.mem.error_range(addr, addr + length, data_resp)
+    await Timer(SETTLE_NS, unit="ns")
+    assert await glb_err(env) == 0, "GLB_ERR set before any stray response"
+
+    env.mem.hold_awready()
+    await env.send(ch, rng.randbytes(length))
+    await wait_for(dut, lambda: aw_valid_of(dut, ch), f"AWVALID of ch{ch}")
+    held_from = env.mem.cycle
+    if many:
+        await env.sources[ch].wait()            # the whole packet is in the FIFO
+        await wait_for(dut, lambda: env.mem.cycle - held_from > 200, "bursts granted")
+    for _ in range(strays):
+        env.mem.stray_b(ch)
+    await wait_for(dut, lambda: len(stray_bs(env)) == strays, f"{strays} stray B handshakes")
+    assert not env.mem.aw_log, f"stimulus: an AW handshook before the strays: {env.mem.aw_log[:1]}"
+    hold = AW_HOLD_CYCLES + (100 if many else 0)  # time for grants the strays might free
+    await wait_for(dut, lambda: env.mem.cycle - held_from >= hold, "end of the AWREADY hold")
+    env.mem.release_awready()
+    await wait_glb_err(env, GLB_UNEXP_B)
+    await env.check()
+
+    lo, hi = env.record_region(ch)
+    data_aws = [k for k, aw in enumerate(env.mem.aw_log) if aw["id"] == ch and not lo <= aw["addr"] < hi]
+    rec_aws = [aw for aw in env.mem.aw_log if aw["id"] == ch and lo <= aw["addr"] < hi]
+    own_bs = {b["aw"]: b for b in env.mem.b_log if b["aw"] is not None}
+    last_b = max(own_bs[k]["cycle"] for k in data_aws)
+    assert stray_bs(env) == [(ch, 0)] * strays, f"unanswered Bs {stray_bs(env)}"
+    if data_resp:
+        assert own_bs[data_aws[0]]["resp"] == 3, "stimulus: the data B was not DECERR"
+        state, cause = await status(env, ch)
+        assert (state, cause) == (State.HALTED, Cause.DATA_DECERR), \
+            f"ch{ch}: {state.name} {cause.name}, HALTED DATA_DECERR expected"
+        assert not rec_aws, f"ch{ch}: record written after a data DECERR: {rec_aws}"
+        assert_no_record(env, ch, [0])
+        return env
+    assert len(rec_aws) == 1, f"ch{ch}: {len(rec_aws)} record writes for one packet"
+    assert rec_aws[0]["cycle_valid"] > last_b, \
+        f"ch{ch}: record AW offered at aclk {rec_aws[0]['cycle_valid']}, before the data's " \
+        f"own last B at {last_b}"
+
+    # the channel goes on with its slots intact
+    lengths = [rng.randint(16, 600) for _ in range(6)]
+    await env.post_buffers(ch, [(n + 3) & ~3 for n in lengths], range(0, cfg.beat_bytes, 4))
+    await send_all(env, ch, [rng.randbytes(n) for n in lengths])
+    await env.check()
+    assert env.model.head(ch) == 7, f"stimulus: model HEAD {env.model.head(ch)}"
+    assert await glb_err(env) == GLB_UNEXP_B, "GLB_ERR not sticky"
+    return env
+
+
+@cocotb.test()
+async def stray_b_while_aw_held(dut):
+    """A one-burst packet is granted, AWREADY held low for 50 cycles, and an OKAY B on the
+    channel's ID comes in that time: GLB_ERR[0]; the record waits for the data's own B;
+    memory, records, HEAD and cause as the model says."""
+    await aw_held_with_strays(dut, 9706, strays=1)
+
+
+@cocotb.test()
+async def stray_b_while_aw_held_data_decerr(dut):
+    """The same, and the data's own B is DECERR: the channel halts with DATA_DECERR at
+    index 0 and writes no DONE record."""
+    await aw_held_with_strays(dut, 9707, strays=1, data_resp="DECERR")
+
+
+@cocotb.test()
+async def four_stray_bs_while_aw_held(dut):
+    """Four stray OKAY Bs in a row while every write slot holds a granted burst behind a
+    low AWREADY: they free no slot, so nothing overflows and nothing lands outside the
+    buffer (the memory wrapper's containment check)."""
+    await aw_held_with_strays(dut, 9708, strays=4)
