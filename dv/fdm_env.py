@@ -31,6 +31,7 @@ RING_STRIDE = 0x0001_0000
 BUF_REGION = 0x0010_0000      # packet buffers, bump-allocated with guard bands
 GUARD_BYTES = 64
 GUARD_VALUE = 0xA5
+FAR_BYTES = 0x10_0000         # expected bytes this far past the buffers are checked run by run
 
 
 def cfg_from_env():
@@ -545,10 +546,21 @@ class FdmEnv:
         unknown = self.model.unknown_ranges()
         allowed = self.model.allowed_ranges()
         span_lo = RING_REGION
+        far_lo = self._next_buf + FAR_BYTES
+        far = [(lo, d) for lo, d in runs if lo >= far_lo]   # rings placed high up
+        runs = [(lo, d) for lo, d in runs if lo < far_lo]
         span_hi = max([self._next_buf] + [lo + len(d) for lo, d in runs]) + 0x1000
         want = bytearray(span_hi - span_lo)
         for addr, b in self.backdoor.items():
-            want[addr - span_lo] = b
+            if addr < span_hi:
+                want[addr - span_lo] = b
+        for lo, data in far:
+            actual = self.mem.read(lo, len(data))
+            bad = [lo + k for k in range(len(data)) if data[k] != actual[k]]
+            if bad:
+                errors.append(f"{len(bad)} wrong bytes in [{lo:#x}, {lo + len(data):#x}), "
+                              f"first {bad[0]:#x}: {actual[bad[0] - lo]:#04x}, expected "
+                              f"{data[bad[0] - lo]:#04x}")
         for lo, data in runs:
             assert span_lo <= lo and lo + len(data) <= span_hi, f"expected bytes at {lo:#x}"
             want[lo - span_lo:lo - span_lo + len(data)] = data

@@ -255,7 +255,9 @@ class FdmModel:
         """Software write of CH_REGS name. Returns (err, readback).
 
         ERR: ring registers unless DISABLED; CTRL with enable set, and TAIL, while a soft
-        reset is pending. An ERR write changes nothing. Writes to read-only registers are
+        reset is pending; CTRL with enable set while DISABLED when the ring passes the top
+        of the address space (base + 16 x 2^RING_LOG2 > 2^AddrBits). An ERR write changes
+        nothing. Writes to read-only registers are
         ignored without ERR (an assumption: the specification only names unmapped
         addresses). A CTRL write with soft reset set starts a soft reset that stays pending
         until reset_done(ch); enable in the same write is ignored.
@@ -270,6 +272,9 @@ class FdmModel:
         if name == "CTRL":
             if c.sr_pending and value & CTRL_ENABLE:
                 return True, self.reg_read(ch, name)
+            if (value & CTRL_ENABLE and not value & CTRL_SOFT_RESET and c.state == State.DISABLED
+                    and c.ring_base + 16 * (1 << c.ring_log2) > self.addr_top):
+                return True, self.reg_read(ch, name)   # the ring would wrap past the top
             c.stall = bool(value & CTRL_STALL)
             c.weight = min(max((value >> CTRL_WEIGHT_LSB) & 0xF, 1), 15)
             if value & CTRL_SOFT_RESET:

@@ -487,3 +487,47 @@ async def error_while_draining(dut):
     for task in tasks:
         await task
     await env.check()
+
+
+@cocotb.test()
+async def ring_at_top_of_address_space(dut):
+    """A ring that ends exactly at the top of the address space (32 bytes below it,
+    RING_LOG2 = 1) is accepted and works over two laps. A ring 16 bytes below the top with
+    RING_LOG2 = 1, whose slot 1 would wrap to address 0: the enable write gets ERR and
+    changes nothing; the channel stays DISABLED with no AR and no AW."""
+    env = FdmEnv(dut, test_seed(8810), max_cycles=MAX_CYCLES)
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    top = 1 << cfg.addr_bits
+    good, refused = 0, cfg.num_ch - 1
+
+    await setup_at(env, good, top - 32, ring_log2=1)
+    for lap in range(2):
+        lengths = [rng.randint(16, 900) for _ in range(2)]
+        await env.post_buffers(good, [(n + 3) & ~3 for n in lengths], range(0, cfg.beat_bytes, 4))
+        await Timer(SETTLE_NS, unit="ns")
+        await send_all(env, good, [rng.randbytes(n) for n in lengths])
+        await env.wait_settled()
+    await env.check()
+    assert env.model.head(good) == 4, f"stimulus: model HEAD {env.model.head(good)}"
+    rec_addrs = {aw["addr"] for aw in env.mem.aw_log if aw["id"] == good and aw["addr"] >= top - 32}
+    ar_addrs = [ar["addr"] for ar in env.mem.ar_log if ar["id"] == good]
+    assert rec_addrs == {top - 32, top - 16}, f"records at {sorted(map(hex, rec_addrs))}"
+    assert set(ar_addrs) == {top - 32, top - 16}, f"descriptor reads at {sorted(map(hex, ar_addrs))}"
+
+    base = top - 16
+    await env.setup_channel(refused, ring_log2=1, enable=False)
+    env.ring_base[refused] = base
+    await env.ch_write(refused, "RING_BASE_LO", base & 0xFFFF_FFFF)
+    await env.ch_write(refused, "RING_BASE_HI", base >> 32)
+    env.post(refused, env.alloc(256), 256)
+    await env.write_tail(refused)
+    aws, ars = len(env.mem.aw_log), len(env.mem.ar_log)
+    ctrl = env.ctrl[refused] | CTRL_ENABLE
+    await env.ch_write(refused, "CTRL", ctrl, check=False)   # ERR as the model says, or fails
+    await Timer(2000, unit="ns")
+    assert not await env.ch_read(refused, "CTRL") & CTRL_ENABLE, "refused enable reads 1"
+    assert (await status(env, refused))[0] == State.DISABLED
+    started = [e for e in env.mem.aw_log[aws:] + env.mem.ar_log[ars:] if e["id"] == refused]
+    assert not started, f"ch{refused}: AW or AR after a refused enable: {started[:2]}"
+    await env.check()
