@@ -753,3 +753,50 @@ async def full_rate(dut):
     if src.stalls:
         bench.fail(f"TREADY fell for {src.stalls} cycles at full rate")
     await bench.finish()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def runt_end_with_status_fifo_full(dut):
+    """Four packet statuses outstanding (status FIFO full, the core not popping): a runt
+    below RUNT_MIN, a packet closed by IDLE_GAP before its commit point, and one more runt
+    end without TREADY falling, as they push no status. Then the core pops and all drains."""
+    gap = 8
+    bench = PktBench(dut, test_seed(2801), 5.0)
+    core = bench.core
+    core.token_gen = lambda: bench.random_token(small=0.0)
+    core.pop_delay = (10**9, 10**9)            # hold every status
+    await bench.start(stall=True, runt_min=64, idle_gap=gap)
+    rng, src, dut = bench.rng, bench.source, bench.dut
+    for _ in range(4):
+        src.send_nowait(clean_beats(rng.randbytes(rng.randint(100, 300))))
+    await src.wait()
+    await bench.wait_for(lambda: len(bench.ref.expected) == 4 and not core.inflight
+                         and len(core.rows) == sum(e.rows for e in bench.ref.expected), 2000)
+    await ClockCycles(dut.aclk, 50)
+    if len(bench.ref.expected) != 4 or dut.st_valid.value != 1 or core.delivered:
+        bench.fail(f"stimulus: {len(bench.ref.expected)} statuses held, st_valid "
+                   f"{dut.st_valid.value}, {core.delivered} delivered")
+    core.prefetch += 1                          # one token for the runts, which keep it
+    await bench.wait_for(lambda: len(bench.ref.tokens) == 1, 200)
+    await bench.settle()
+
+    stalls = src.stalls
+    src.send_nowait(clean_beats(rng.randbytes(20)))
+    src.send_nowait(src.no_tlast(rng.randbytes(24), gap + 3))
+    src.send_nowait(clean_beats(rng.randbytes(12)))
+    if not await bench.wait_for(lambda: src.idle, 2000):
+        bench.fail(f"runts not taken 2000 aclk cycles after they were offered, TREADY "
+                   f"{dut.s0_axis_tready.value}")
+        assert False, bench.errors[0]
+    await ClockCycles(dut.s0_clk, 2 * gap)
+    if src.stalls != stalls:
+        bench.fail(f"TREADY low for {src.stalls - stalls} cycles while runts ended with the "
+                   "status FIFO full")
+    if bench.ref.runts != 3 or bench.monitor.open:
+        bench.fail(f"stimulus: {bench.ref.runts} runts seen, monitor open {bench.monitor.open}")
+    if len(bench.ref.expected) != 4 or core.delivered:
+        bench.fail(f"statuses held changed: {len(bench.ref.expected)} expected, "
+                   f"{core.delivered} delivered")
+    core.pop_delay, core.pop_at = (0, 0), None
+    core.prefetch -= 1
+    await bench.finish()
