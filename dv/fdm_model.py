@@ -670,17 +670,19 @@ class FdmModel:
             self.reset_done(ch)
         self.irq.reset()
 
-    def block_reset(self):
+    def block_reset(self, pending=False):
         """aresetn: the core comes up with every channel DISABLED and HEAD, cause, ERR_INDEX
         and counters 0; the control domain clears only enable, TAIL and the soft-reset
         request and re-baselines the coalescer, as software sees it once CTRL.soft_reset
         reads 0 again. Writes in flight may or may not have landed. Packets open or waiting
         at the ingress are discarded and count nothing; the caller keeps the open one from
-        packet()."""
+        packet(). pending: the caller writes before CTRL.soft_reset reads 0 again, so the
+        soft reset stays pending (enable and TAIL writes get ERR) until reset_done(ch)."""
         for ch, c in enumerate(self.chans):
             self._soft_reset_start(ch)
             c.pending.clear()
             self.reset_done(ch)
+            c.sr_pending = pending
             c.cnt = {k: _Bounds() for k in COUNTERS}
             c.cause, c.err_index, c.alt_causes = Cause.NONE, 0, set()
             c.uncertain = set()  # the core's state is reset, so known again

@@ -62,6 +62,7 @@ class StreamMonitor:
         self.gap = 0
         self.first_ts = 0
         self.runt_min = None
+        self.discard = False
 
     def stop(self):
         for task in self._tasks:
@@ -75,7 +76,19 @@ class StreamMonitor:
             await RisingEdge(self.rstn)
             self.in_reset = False
 
+    def discard_open(self):
+        """The open packet, if any, ends unreported (a block reset discards it to its end);
+        True if one was open."""
+        self.discard = self.open
+        return self.open
+
     def _close(self, no_tlast):
+        discard, self.discard = self.discard, False
+        if discard:
+            self.open = False
+            self.data = bytearray()
+            self.proto = self.keep = False
+            return
         pkt = RawPacket(bytes(self.data), self.proto, self.keep, no_tlast, self.first_ts,
                         self.runt_min)
         self.open = False

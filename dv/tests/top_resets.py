@@ -4,10 +4,11 @@ pulses, the shortest legal aresetn, edges at many clock phases. Runt aresetn: to
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
+from cocotbext.wishbone.driver import WBOp
 
 import fdm_cfg
 from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, CTRL_WEIGHT_LSB, State, ch_reg
-from fdm_env import ACLK_NS, S_CLK_NS, WB_CLK_NS, FdmEnv, test_seed
+from fdm_env import ACLK_NS, S_CLK_NS, WB_CLK_NS, FdmEnv, cfg_from_env, test_seed
 from fdm_irq_model import ERR_LSB
 
 WB_PS = int(WB_CLK_NS * 1000)
@@ -996,4 +997,282 @@ async def stream_reset_fall_at_16_phases(dut):
     beats_owed = sum(aw["len"] + 1 for aw in env.mem.aw_log)
     if env.mem.w_beats != beats_owed:
         errors.append(f"{env.mem.w_beats} W beats for AWs of {beats_owed} beats: W without AW")
+    await final_check(env, errors)
+
+
+# --------------------------------------------------------------------------- g) closed loop
+
+SLOW_20MHZ_NS = 50.0
+SLOW_10MHZ_NS = 100.0     # the low end of the stream clock range
+
+
+async def block_pulse(env, width_ps, pending=False):
+    """aresetn low for width_ps. A packet open on the raw bus is discarded to its end by
+    the block, so its monitor reports it to nobody; returns (fall, channels open)."""
+    open_now = [ch for ch, mon in env.monitors.items() if mon.discard_open()]
+    env.dut.aresetn.value = 0
+    env.model.block_reset(pending=pending)
+    for ch in range(env.cfg.num_ch):
+        env.tail[ch] = 0
+        env.ctrl[ch] &= ~CTRL_ENABLE
+    fall = Fall(env)
+    await Timer(width_ps, unit="ps")
+    env.dut.aresetn.value = 1
+    return fall, open_now
+
+
+async def check_back_disabled(env, errors, label):
+    """After a block reset: CTRL.soft_reset falls, then enable, TAIL and HEAD read 0 and
+    every channel is DISABLED. False if a channel never came back."""
+    for ch in range(env.cfg.num_ch):
+        ctrl = await soft_reset_over(env, ch)
+        if ctrl is None:
+            errors.append(f"{label}: ch{ch} CTRL.soft_reset still 1 10 us after the release")
+            return False
+        env.model.reset_done(ch)
+        tail = await env.ch_read(ch, "TAIL")
+        status = await env.ch_read(ch, "STATUS")
+        head = await env.ch_read(ch, "HEAD")
+        if ctrl & CTRL_ENABLE or tail or status & STATE_MASK != State.DISABLED or head:
+            errors.append(f"{label}: ch{ch} CTRL {ctrl:#x} TAIL {tail} STATUS {status:#x} "
+                          f"HEAD {head}: expected enable 0, TAIL 0, DISABLED, HEAD 0")
+    return True
+
+
+async def rearm(env, ring_log2, channels=None):
+    """Ring registers written again (aresetn keeps them), then enable."""
+    for ch in range(env.cfg.num_ch) if channels is None else channels:
+        base = env.ring_base[ch]
+        for name, value in (("RING_BASE_LO", base & 0xFFFF_FFFF), ("RING_BASE_HI", base >> 32),
+                            ("RING_LOG2", ring_log2)):
+            await env.ch_write(ch, name, value, check=False)
+        env.ctrl[ch] |= CTRL_ENABLE
+        await env.ch_write(ch, "CTRL", env.ctrl[ch], check=False)
+
+
+async def writes_in_flight_everywhere(env, channels, ring_log2):
+    """A short packet on every channel, completed; then a longer one on each of channels,
+    sent whole, whose writes are on the bus when this returns (B latency is long). The
+    slowest stream clock's channel sends first, so that the others' writes are recent."""
+    cfg, rng = env.cfg, env.rng
+    shorts = {ch: rng.randint(16, 400) for ch in range(cfg.num_ch)}
+    longs = {ch: rng.randint(600, 1200) for ch in channels}
+    for ch in range(cfg.num_ch):
+        lengths = [shorts[ch]] + ([longs[ch]] if ch in longs else [])
+        await post_quick(env, ch, buffer_lengths(lengths) + [256])
+    for ch, n in shorts.items():
+        await env.send(ch, rng.randbytes(n))
+    await env.streams_idle()
+    await heads_reach_model(env, timeout_ns=60_000)
+    slowest = max(channels, key=lambda ch: env.s_clk[ch])
+    if env.s_clk[slowest] > S_CLK_NS:
+        await Sender(env, slowest, [longs.pop(slowest)]).join()
+    senders = [Sender(env, ch, [n]) for ch, n in longs.items()]
+    for sender in senders:
+        await sender.join()
+
+
+def policy_settle_ns(env):
+    """Control snapshots reach the slowest stream domain well within this."""
+    return int(60 * max(env.s_clk.values()))
+
+
+@cocotb.test()
+async def block_reset_40ns_slow_stream_clock_at_8_phases(dut):
+    """A 40 ns aresetn pulse (the input rule's minimum) while one channel's s_clk runs at
+    20 MHz, shorter than that clock's period, falling at 8 phases of it, with writes of
+    every channel in flight: no assertion fires, every channel comes back DISABLED with
+    enable, TAIL and HEAD 0, no AR or AW before it is enabled again, and re-armed channels
+    work as the model says."""
+    cfg = cfg_from_env()
+    slow = cfg.num_ch - 1
+    env = FdmEnv(dut, test_seed(9801), s_clk={slow: SLOW_20MHZ_NS},
+                 mem_args={"b_latency": (150, 250), "w_stall": 0.2})
+    await env.start()
+    errors = Findings()
+    ring_log2 = 3
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=ring_log2)
+    await Timer(policy_settle_ns(env), unit="ns")
+    slow_clk = getattr(dut, f"s{slow}_clk")
+    last_fall_cycle = 0
+    for k in range(8):
+        phase_ps = 125 + k * int(SLOW_20MHZ_NS * 1000) // 8
+        label = f"aresetn 40 ns at s{slow}_clk + {phase_ps} ps"
+        await writes_in_flight_everywhere(env, range(cfg.num_ch), ring_log2)
+        async with env.bus.lock:
+            await RisingEdge(slow_clk)
+            await Timer(phase_ps, unit="ps")
+            fall, _ = await block_pulse(env, MIN_ARESETN_PS)
+        in_flight = sum(1 for ch in range(cfg.num_ch) for aw in open_writes(env, ch)
+                        if aw["cycle"] > last_fall_cycle)
+        last_fall_cycle = fall.cycle
+        assert in_flight, f"{label}: stimulus: no write in flight at the fall"
+        if not await check_back_disabled(env, errors, label):
+            report(errors)
+        await Timer(1000, unit="ns")
+        for ch in range(cfg.num_ch):
+            errors += [f"{label}: {line} before enable was written"
+                       for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
+        await rearm(env, ring_log2)
+        await Timer(policy_settle_ns(env), unit="ns")
+    plans = {ch: [env.rng.randint(16, 1200) for _ in range(2)] for ch in range(cfg.num_ch)}
+    for ch, plan in plans.items():
+        await post_quick(env, ch, buffer_lengths(plan))
+    await send_plans(env, plans)
+    await final_check(env, errors)
+
+
+@cocotb.test()
+async def block_reset_with_10mhz_stream_clock(dut):
+    """One channel's s_clk at 10 MHz, the low end of the stream clock range, streams long
+    packets throughout; 40 ns aresetn pulses cut one of them in the middle, at 4 phases of
+    that clock, with writes of the other channels in flight. The cut packet is discarded
+    to its end; the block comes back and re-armed channels, the slow one included, work
+    as the model says."""
+    cfg = cfg_from_env()
+    slow = cfg.num_ch - 1
+    env = FdmEnv(dut, test_seed(9802), s_clk={slow: SLOW_10MHZ_NS},
+                 mem_args={"b_latency": (150, 250), "w_stall": 0.2})
+    await env.start()
+    errors = Findings()
+    rng = env.rng
+    ring_log2 = 3
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=ring_log2)
+    await Timer(policy_settle_ns(env), unit="ns")
+    slow_clk = getattr(dut, f"s{slow}_clk")
+    fast = [ch for ch in range(cfg.num_ch) if ch != slow]
+    for k in range(4):
+        phase_ps = 250 + k * int(SLOW_10MHZ_NS * 1000) // 4
+        label = f"aresetn 40 ns at s{slow}_clk + {phase_ps} ps"
+        await writes_in_flight_everywhere(env, fast, ring_log2)
+        slow_lengths = [rng.randint(300, 500), 400]      # the second is cut after ~30 beats
+        await post_quick(env, slow, buffer_lengths(slow_lengths))
+        for n in slow_lengths:
+            await env.send(slow, rng.randbytes(n))
+        await RisingEdge(env.monitors[slow].tvalid)       # the cut one is offered
+        await Timer(int(30 * SLOW_10MHZ_NS), unit="ns")
+        async with env.bus.lock:
+            await RisingEdge(slow_clk)
+            await Timer(phase_ps, unit="ps")
+            fall, open_now = await block_pulse(env, MIN_ARESETN_PS)
+        assert open_now == [slow], f"{label}: stimulus: packets open at the fall on {open_now}"
+        if not await check_back_disabled(env, errors, label):
+            report(errors)
+        await env.sources[slow].wait()                    # the rest of the cut packet
+        await Timer(1000, unit="ns")
+        for ch in range(cfg.num_ch):
+            errors += [f"{label}: {line} before enable was written"
+                       for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
+        await rearm(env, ring_log2)
+        await Timer(policy_settle_ns(env), unit="ns")
+    plans = {ch: [rng.randint(16, 1200) for _ in range(2)] for ch in range(cfg.num_ch)}
+    for ch, plan in plans.items():
+        await post_quick(env, ch, buffer_lengths(plan))
+    await send_plans(env, plans)
+    await final_check(env, errors)
+
+
+@cocotb.test()
+async def two_block_resets_100ns_apart(dut):
+    """Every channel enabled, descriptors posted and fetched; two 40 ns aresetn pulses whose
+    falls are 100 ns apart, and between them software writes enable (issued 0 to 50 ns
+    after the first release, one round each): the write gets ERR, as the reset is pending;
+    no channel starts on it; after the second reset every channel reads DISABLED with
+    enable, TAIL and HEAD 0 and issues no AR or AW; all work once re-armed."""
+    env = FdmEnv(dut, test_seed(9803), mem_args={"b_latency": (20, 60)})
+    await env.start()
+    cfg = env.cfg
+    errors = Findings()
+    ring_log2 = 3
+    ch = 0
+    for write_ns in range(0, 60, 10):
+        label = f"two aresetn pulses 100 ns apart, enable written {write_ns} ns after the first"
+        for c in range(cfg.num_ch):
+            await env.setup_channel(c, ring_log2=ring_log2)
+            await post_quick(env, c, [256, 256])
+        await Timer(2000, unit="ns")                      # descriptors prefetched, all idle
+        async with env.bus.lock:
+            fall, _ = await block_pulse(env, MIN_ARESETN_PS, pending=True)
+            if write_ns:
+                await Timer(write_ns, unit="ns")
+            enable = env.ctrl[ch] | CTRL_ENABLE
+            write = cocotb.start_soon(env.bus.master.send_cycle(
+                [WBOp(adr=ch_reg(ch, "CTRL"), dat=enable, sel=0xF)]))
+            await Timer(100_000 - MIN_ARESETN_PS - write_ns * 1000, unit="ps")
+            await block_pulse(env, MIN_ARESETN_PS, pending=True)
+            result = await write
+        err = result[0].ack == 2
+        model_err, _ = env.model.reg_write(ch, "CTRL", enable)
+        if err != bool(model_err):
+            errors.append(f"{label}: ERR {err}, model expects {bool(model_err)}")
+        if not err:
+            env.ctrl[ch] = enable
+        if not await check_back_disabled(env, errors, label):
+            report(errors)
+        await Timer(2000, unit="ns")
+        for c in range(cfg.num_ch):
+            errors += [f"{label}: {line} before enable was written again"
+                       for line in bus_starts(env, c, fall.cycle, env.mem.cycle)]
+    await rearm(env, ring_log2)
+    await Timer(policy_settle_ns(env), unit="ns")
+    plans = {c: [env.rng.randint(16, 1200) for _ in range(2)] for c in range(cfg.num_ch)}
+    for c, plan in plans.items():
+        await post_quick(env, c, buffer_lengths(plan))
+    await send_plans(env, plans)
+    await final_check(env, errors)
+
+
+# --------------------------------------------------------------------------- h) error bit
+
+IRQ_OFFSETS_NS = range(40)
+
+
+@cocotb.test()
+async def no_error_interrupt_from_block_reset(dut):
+    """Channel 0 halts on a data DECERR and is soft reset, IRQ_STATUS is cleared; then
+    aresetn falls at one of 40 offsets 1 ns apart after that clear, one run per offset:
+    once the block is back IRQ_STATUS reads what the model has, 0, every time."""
+    env = FdmEnv(dut, test_seed(9804))
+    await env.start()
+    cfg = env.cfg
+    errors = Findings()
+    bad_offsets = set()
+    ch = 0
+    for offset_ns in IRQ_OFFSETS_NS:
+        label = f"aresetn {offset_ns} ns after the IRQ_STATUS clear"
+        await env.setup_channel(ch, ring_log2=1, stall=False)
+        addr = env.alloc(64)
+        env.model.error_range(addr, addr + 64, "DECERR")
+        env.mem.error_range(addr, addr + 64, "DECERR")
+        env.post(ch, addr, 64)
+        await env.write_tail(ch)
+        await Timer(300, unit="ns")                       # fetched; the policy has crossed
+        await env.send(ch, env.rng.randbytes(64))
+        await env.sources[ch].wait()
+        start = get_sim_time("ns")
+        while (await env.ch_read(ch, "STATUS")) & STATE_MASK != State.HALTED:
+            assert get_sim_time("ns") - start < 5000, f"{label}: stimulus: ch{ch} never halted"
+        await env.soft_reset_request(ch)
+        await env.soft_reset_wait(ch, timeout_ns=10_000)
+        irq, _ = await env.reg_read(fdm_cfg.REG_IRQ_STATUS)
+        assert irq & 1 << (ERR_LSB + ch), f"{label}: stimulus: error bit {irq:#x} not set"
+        await env.reg_write(fdm_cfg.REG_IRQ_STATUS, irq)
+        env.model.irq.write_status(irq)
+        async with env.bus.lock:
+            if offset_ns:
+                await Timer(offset_ns, unit="ns")
+            await block_pulse(env, MIN_ARESETN_PS)
+        if not await check_back_disabled(env, errors, label):
+            report(errors)
+        for when in ("once back", "1 us later"):
+            got, _ = await env.reg_read(fdm_cfg.REG_IRQ_STATUS)
+            if got != env.model.irq.status:
+                errors.append(f"{label}, {when}: IRQ_STATUS {got:#010x}, model "
+                              f"{env.model.irq.status:#010x}")
+                bad_offsets.add(offset_ns)
+            await Timer(1000, unit="ns")
+    cocotb.log.info("IRQ_STATUS off the model at %d of %d offsets: %s", len(bad_offsets),
+                    len(IRQ_OFFSETS_NS), sorted(bad_offsets))
     await final_check(env, errors)
