@@ -1,13 +1,17 @@
 """Resets under traffic: a channel soft reset with writes, a record and descriptor reads in
 flight and a packet half received (design review R15, R16, R17); s_rstn of one channel
-(R3); wb_rstn with the master port checked, and aresetn during Wishbone cycles (R4)."""
+(R3); wb_rstn with the master port checked, and aresetn during Wishbone cycles (R4); reads
+right after wb_rstn."""
 import cocotb
 from cocotb.triggers import NextTimeStep, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
+from cocotbext.wishbone.driver import WBOp
 
 import fdm_cfg
+from fdm_badsrc import clean_beats
 from fdm_cfg import CTRL_ENABLE, State, ch_reg
 from fdm_env import FdmEnv, test_seed
+from top_ingress import withdraw_from
 
 # aclk cycles from a reset input changing to the core acting on it (two-flop synchronizer,
 # the state register and the four cycles DRAINING gives the units to see it)
@@ -432,3 +436,107 @@ async def accepted_stb(dut):
         await RisingEdge(dut.wb_clk)
         if dut.wb_cyc.value == 1 and dut.wb_stb.value == 1 and dut.wb_stall.value == 0:
             return
+
+
+# --------------------------------------------------------------------------- wb_rstn reads
+
+READ_WINDOW_NS = 300
+
+
+async def poll(env, ch, name, want, what, timeout_ns=20_000):
+    start = get_sim_time("ns")
+    while (got := await env.ch_read(ch, name)) != want:
+        assert get_sim_time("ns") - start < timeout_ns, f"stimulus: {what}: {name} reads {got}"
+    return got
+
+
+@cocotb.test()
+async def reads_right_after_control_reset(dut):
+    """CNT_PROTO non-zero, GLB_ERR[0] set, channel 0 HALTED on a DECERR with HEAD 3; wb_rstn
+    for 15 ns; then those registers read back to back from the first access the slave
+    accepts, for 300 ns: counters, GLB_ERR and ERR_INDEX read what the model keeps; HEAD
+    and STATUS read the state before the soft reset wb_rstn causes, its drain, then its
+    end, in that order. Never a reset value."""
+    env = FdmEnv(dut, test_seed(9402), bad_channels=(0,), mem_args={"b_latency": (10, 30)})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    ch, idle = 0, cfg.num_ch - 1
+    src = env.sources[ch]
+    await env.setup_channel(ch, ring_log2=3, stall=True)
+    await Timer(1000, unit="ns")                      # the policy reaches the stream side
+
+    # PROTO: TVALID withdrawn while the packet waits for a descriptor
+    data = rng.randbytes(80)
+    src.send_nowait(withdraw_from(clean_beats(data), 0, 1, cycles=3))
+    await Timer(2000, unit="ns")
+    lengths = [80, 200, 300, 400]
+    addrs = [env.alloc(n) for n in lengths]
+    env.model.error_range(addrs[3], addrs[3] + 400, "DECERR")
+    env.mem.error_range(addrs[3], addrs[3] + 400, "DECERR")
+    for addr, n in zip(addrs, lengths):
+        env.post(ch, addr, n)
+    await env.write_tail(ch)
+    await src.wait()
+    for n in lengths[1:]:
+        await src.send(clean_beats(rng.randbytes(n)))
+    await poll(env, ch, "STATUS", int(State.HALTED) | int(env.model.cause(ch)) << 8, "halt")
+    env.mem.stray_b(idle)                              # GLB_ERR[0]
+    start = get_sim_time("ns")
+    while (await env.reg_read(fdm_cfg.REG_GLB_ERR))[0] != 1:
+        assert get_sim_time("ns") - start < 5000, "stimulus: GLB_ERR[0] never set"
+    assert env.model.counters(ch)["PROTO"] >= 1, "stimulus: no PROTO packet seen"
+    assert env.model.head(ch) == 3 and env.model.cause(ch) != 0, "stimulus: no halt at index 3"
+
+    names = ("HEAD", "CNT_PROTO", "STATUS", "ERR_INDEX")
+    targets = [(name, ch_reg(ch, name)) for name in names] + [("GLB_ERR", fdm_cfg.REG_GLB_ERR)]
+    errors = []
+    for first in range(len(targets)):                 # each register read first once
+        label = f"wb_rstn round {first}"
+        before = {name: env.model.reg_read(ch, name) for name in names}
+        for name, want in before.items():
+            got = await env.ch_read(ch, name)
+            assert got == want, f"{label}: before wb_rstn {name} reads {got:#x}, model {want:#x}"
+        reads = []
+        order_of_reads = targets[first:] + targets[:first]
+        async with env.bus.lock:                       # no Wishbone cycle across the reset
+            await env.pulse_wb_rstn(15)
+            end = get_sim_time("ns") + READ_WINDOW_NS
+            k = 0
+            while get_sim_time("ns") < end:
+                name, addr = order_of_reads[k % len(targets)]
+                res = await env.bus.master.send_cycle([WBOp(adr=addr)])
+                reads.append((get_sim_time("ns"), name, to_value(res[0].datrd), res[0].ack == 2))
+                k += 1
+        after = {name: env.model.reg_read(ch, name) for name in names}
+        cocotb.log.info("%s: %d reads in %d ns after wb_rstn: %s", label, len(reads),
+                        READ_WINDOW_NS, [(n, v) for _, n, v, _ in reads])
+        assert len(reads) >= len(targets), f"stimulus: only {len(reads)} reads in the window"
+        drain = int(State.DRAINING) | (after["STATUS"] & ~7)
+        order = {"STATUS": [before["STATUS"], drain, after["STATUS"]],
+                 "HEAD": [before["HEAD"], after["HEAD"]]}
+        steady = {"CNT_PROTO": after["CNT_PROTO"], "ERR_INDEX": after["ERR_INDEX"], "GLB_ERR": 1}
+        assert (steady["CNT_PROTO"], steady["ERR_INDEX"]) == (before["CNT_PROTO"], before["ERR_INDEX"])
+        reached = {name: 0 for name in order}
+        for t, name, value, err in reads:
+            shown = "X" if value is None else f"{value:#x}"
+            if err or value is None:
+                errors.append(f"{label}, {t:.0f} ns: {name} read {shown}, ERR {err}")
+            elif name in steady and value != steady[name]:
+                errors.append(f"{label}, {t:.0f} ns: {name} reads {shown}, model {steady[name]:#x}")
+            elif name in order:
+                steps = order[name]
+                if value not in steps[reached[name]:]:
+                    errors.append(f"{label}, {t:.0f} ns: {name} reads {shown}, model allows "
+                                  f"{[hex(v) for v in steps[reached[name]:]]} from here")
+                else:
+                    reached[name] = steps.index(value, reached[name])
+        await poll(env, ch, "CTRL", env.model.reg_read(ch, "CTRL"), "soft reset after wb_rstn")
+    report(errors)
+    await env.check()
+
+
+def to_value(value):
+    try:
+        return int(value)
+    except ValueError:
+        return None
