@@ -426,9 +426,12 @@ bit  flag      set when
                closed and the next beat starts a new one
 ==== ========= =================================================================
 
-Drop counts: DROP_NODESC when a packet starts with no token or the channel not
-RUNNING under the drop policy (accepted and discarded to TLAST); DROP_RUNT when a
-packet ends before its commit point (rewound, token kept, no record).
+Drop counts under the drop policy (packet accepted and discarded to TLAST): DROP_BEHIND
+when it starts with no token while descriptors are posted beyond the tokens handed to
+the ingress (the block is behind), DROP_NODESC when none is posted or the channel is not
+RUNNING. The core's view reaches the stream side a transfer late, so a drop within a
+transfer of a TAIL write or a fetch may count either. DROP_RUNT when a packet ends
+before its commit point (rewound, token kept, no record).
 
 Containment rules
 ~~~~~~~~~~~~~~~~~
@@ -506,6 +509,8 @@ offset name            access reset       fields, range
 0x40   CNT_NO_TLAST    RO     0           packets with NO_TLAST
 0x44   CNT_DROP_NODESC RO     0           packets dropped without a descriptor
 0x48   CNT_DROP_RUNT   RO     0           runts dropped
+0x4C   CNT_DROP_BEHIND RO     0           packets dropped for want of a token while
+                                          descriptors were posted beyond the tokens
 ====== =============== ====== =========== =====================================================
 
 State codes: 0 DISABLED, 1 RUNNING, 2 PAUSED, 3 HALTED, 4 DRAINING. TAIL, IDLE_GAP,
@@ -520,11 +525,13 @@ the coalescer re-baselines.
 
 ERR, with no effect:
 
-* unmapped: global 0x020-0x0FF, channel offsets 0x4C-0x7F, pages past channel N-1,
+* unmapped: global 0x020-0x0FF, channel offsets 0x50-0x7F, pages past channel N-1,
   or an address not a multiple of 4;
 * a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above),
   or while a requested soft reset is pending;
-* a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending.
+* a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending;
+* a CTRL write with enable = 1 while DISABLED when RING_BASE + 16 x 2^RING_LOG2 >
+  2^AddrBits (the ring would wrap past the top; it may end exactly at it).
 
 A soft reset is pending, and CTRL.soft_reset reads 1, from the request until the
 cycle after its echo, and also for resets the control domain did not request: from

@@ -103,6 +103,7 @@ CH_REGS = {
     "CNT_NO_TLAST": 0x40,
     "CNT_DROP_NODESC": 0x44,
     "CNT_DROP_RUNT": 0x48,
+    "CNT_DROP_BEHIND": 0x4C,
 }
 
 CTRL_ENABLE = 1 << 0

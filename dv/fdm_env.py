@@ -352,7 +352,7 @@ class FdmEnv:
         return err
 
     async def check_counters(self, ch, where, timeout_ns=5000, poll_ns=400):
-        """All six counters over Wishbone against the model, which must know them exactly;
+        """All seven counters over Wishbone against the model, which must know them exactly;
         they cross from the stream domain through a resampling synchronizer, so give them
         a moment to arrive."""
         bounds = self.model.counter_bounds(ch)

@@ -10,7 +10,7 @@ from fdm_irq_model import IrqModel
 IDX_MASK = 0xFFFF  # ring indices run modulo 2^16
 OWN_BIT = 1 << 31
 DONE_BIT = 1 << 30
-COUNTERS = ("PROTO", "KEEP", "TRUNC", "NO_TLAST", "DROP_NODESC", "DROP_RUNT")
+COUNTERS = ("PROTO", "KEEP", "TRUNC", "NO_TLAST", "DROP_NODESC", "DROP_RUNT", "DROP_BEHIND")
 PAGE = 4096
 
 
@@ -182,7 +182,9 @@ class FdmModel:
     packet() as the input monitor reports them, error_range() before the traffic it
     affects, resets when they are applied. The model assumes the block keeps up: a packet
     finds a descriptor whenever a valid one has been posted for it, and descriptors are
-    fetched after software wrote them (tests post descriptors, then wait, then send).
+    fetched after software wrote them (tests post descriptors, then wait, then send). A
+    drop policy drop with nothing posted, or not RUNNING, counts DROP_NODESC; a test that
+    lets the block fall behind reports its drops with drop_behind().
 
     Where the outcome depends on timing the test does not control, the model does not
     guess: counters become bounds (counter_bounds), records that may or may not have been
@@ -467,8 +469,8 @@ class FdmModel:
             # the packet open at a soft reset: discarded to its end, no record
             c.fragment_next = False
             self._count_flags(c, pkt, False)
-            c.cnt["DROP_NODESC"].add(False)
-            c.cnt["DROP_RUNT"].add(False)
+            for name in ("DROP_NODESC", "DROP_RUNT", "DROP_BEHIND"):
+                c.cnt[name].add(False)
             return
         if c.pending:
             c.pending.append(pkt)  # stall: it waits behind the one already waiting
@@ -480,6 +482,25 @@ class FdmModel:
                 c.cnt["DROP_NODESC"].add()
                 if self.flags_count_drops:
                     self._count_flags(c, pkt, True)
+
+    def drop_behind(self, ch, pkt, near_post=False):
+        """The block dropped pkt (drop policy) for want of a token while descriptors were
+        posted beyond the tokens it had handed to the ingress: the model's keeps-up
+        assumption does not hold, and the test has seen which packet it was. It counts
+        DROP_BEHIND; the descriptor waits for the next packet. near_post: the drop came
+        within a transfer of a TAIL write or a fetch, where the stream side may still
+        have seen none posted, so it counts DROP_BEHIND or DROP_NODESC."""
+        c = self.chans[ch]
+        assert c.state == State.RUNNING and not c.stall and not c.pending, \
+            f"ch{ch}: a drop behind needs a RUNNING channel under the drop policy"
+        assert c.claim < c.tail_seq(), f"ch{ch}: nothing posted, so no drop behind"
+        if near_post:
+            c.cnt["DROP_BEHIND"].add(False)
+            c.cnt["DROP_NODESC"].add(False)
+        else:
+            c.cnt["DROP_BEHIND"].add()
+        if self.flags_count_drops:
+            self._count_flags(c, pkt, True)
 
     @staticmethod
     def _count_flags(c, pkt, certain):

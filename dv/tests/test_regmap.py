@@ -24,7 +24,7 @@ CH_PAIRS = {
     "MAX_BURST": "ChMaxBurst", "IRQ_COUNT": "ChIrqCount", "IRQ_TIME": "ChIrqTime",
     "CNT_PROTO": "ChCntProto", "CNT_KEEP": "ChCntKeep", "CNT_TRUNC": "ChCntTrunc",
     "CNT_NO_TLAST": "ChCntNoTlast", "CNT_DROP_NODESC": "ChCntDropNodesc",
-    "CNT_DROP_RUNT": "ChCntDropRunt",
+    "CNT_DROP_RUNT": "ChCntDropRunt", "CNT_DROP_BEHIND": "ChCntDropBehind",
 }
 GLB_PAIRS = {
     "ID": "RegId", "VERSION": "RegVersion", "CAPS0": "RegCaps0", "CAPS1": "RegCaps1",

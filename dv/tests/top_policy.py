@@ -166,3 +166,75 @@ async def stall_policy(dut):
     await env.check()
     for i in (ch, other):
         await env.check_counters(i, "end")
+
+
+@cocotb.test()
+async def drop_behind_counted_apart(dut):
+    """Short packets at full rate on every channel under the drop policy, with B latency so
+    long that the tokens run out while hundreds of descriptors are posted: the drops count
+    DROP_BEHIND and DROP_NODESC stays 0. Which packets drop is timing: a packet counts as
+    taken when a record carries its time stamp, in ring order, and the model then checks
+    memory, records and every counter. Then a channel with nothing posted: DROP_NODESC."""
+    env = FdmEnv(dut, test_seed(9903), mem_args={"b_latency": (800, 1000)})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    count, posted = (100, 300) if cfg.num_ch > 2 else (200, 300)
+    seen = {ch: [] for ch in range(cfg.num_ch)}
+    for ch in range(cfg.num_ch):
+        env.monitors[ch].callback = lambda c, pkt: seen[c].append(pkt)   # fates come later
+        await env.setup_channel(ch, ring_log2=9, stall=False)
+        await env.post_buffers(ch, [64] * posted, range(0, cfg.beat_bytes, 4))
+    await Timer(FETCH_NS, unit="ns")
+    plans = {ch: [rng.randbytes(rng.randint(16, 64)) for _ in range(count)]
+             for ch in range(cfg.num_ch)}
+    tasks = [cocotb.start_soon(send_packets(env, ch, plan)) for ch, plan in plans.items()]
+    for task in tasks:
+        await task
+    while env.mem.in_flight:                          # every taken packet has its record
+        await Timer(1000, unit="ns")
+    await Timer(2000, unit="ns")
+    env.mem.set_latency(b=(2, 40))
+
+    for ch in range(cfg.num_ch):
+        nodesc = await env.ch_read(ch, "CNT_DROP_NODESC")
+        assert nodesc == 0, f"ch{ch}: CNT_DROP_NODESC {nodesc} with {posted} descriptors posted"
+    dropped = {}
+    for ch in range(cfg.num_ch):
+        head = await env.ch_read(ch, "HEAD")
+        stamps = [int.from_bytes(env.mem.read(env.ring_base[ch] + 16 * k, 8), "little")
+                  for k in range(head)]
+        pkts = seen[ch]
+        assert len(pkts) == count, f"stimulus: ch{ch} monitor saw {len(pkts)} packets"
+        taken = iter(stamps)
+        want = next(taken, None)
+        dropped[ch] = 0
+        for pkt in pkts:
+            if pkt.ts == want:
+                env.model.packet(ch, pkt)
+                want = next(taken, None)
+            else:
+                env.model.drop_behind(ch, pkt)
+                dropped[ch] += 1
+        assert want is None, f"ch{ch}: a record's time stamp {want:#x} matches no packet in order"
+        env.monitors[ch].callback = env._on_packet
+        assert dropped[ch] >= count // 4 and head >= cfg.prefetch, \
+            f"stimulus: ch{ch} {dropped[ch]} of {count} dropped, HEAD {head}"
+    cocotb.log.info("dropped behind: %s of %d per channel", dropped, count)
+    await env.check()
+
+    ch = 0                                             # soft reset: nothing posted now
+    await env.soft_reset_request(ch)
+    await env.soft_reset_wait(ch)
+    await env.setup_channel(ch, ring_log2=9, stall=False)  # same ring: old records stay put
+    await Timer(SNAPSHOT_NS, unit="ns")
+    await send_all(env, ch, [rng.randint(16, 64) for _ in range(5)])
+    await Timer(SNAPSHOT_NS, unit="ns")
+    assert env.model.counters(ch)["DROP_NODESC"] == 5
+    await env.check_counters(ch, "nothing posted")
+    await env.check()
+
+
+async def send_packets(env, ch, packets):
+    for data in packets:
+        await env.send(ch, data)
+    await env.sources[ch].wait()
