@@ -242,3 +242,77 @@ plan. The changes made for them were reviewed in turn (rows R26-R30).
      - low
      - ``pk_commit`` and ``pk_nbytes`` rows rewritten.
      - ``doc/interfaces.rst``
+
+Code review
+-----------
+
+A review of the RTL worked these cases through it; each has a directed test, written from
+the specification, that fails on the RTL as reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R31
+     - Every channel streams, MAX_BURST one to four beats, Bs withheld 2,000 cycles:
+       data grants stop at 14 of 16 slots (3 of 4 on robot-min), as a reserve is kept
+       for records that take handed slots.
+     - medium
+     - Data grants may use every slot (see spec).
+     - ``top_inflight.all_slots_in_flight``, ``long_b_latency`` (both configurations; the
+       bus count takes a B before an AW of the same cycle)
+   * - R32
+     - A one-burst packet is granted while AWREADY is low; an OKAY B on its ID arrives
+       first: it retires the write and frees its slot, the record can go before the
+       data's own B, and the data's DECERR is lost. Four such Bs free four slots and
+       overflow the AW queue (``a_awq_count`` fires).
+     - high
+     - A B on an ID whose writes have not handshaken AW is stray (see spec).
+     - ``top_glb.stray_b_while_aw_held``, ``stray_b_while_aw_held_data_decerr``,
+       ``four_stray_bs_while_aw_held``
+   * - R33
+     - RING_BASE = 2^AddrBits - 16, RING_LOG2 = 1: enable is accepted and slot 1 wraps to
+       address 0.
+     - high
+     - CTRL enable gets ERR when base + 16 x 2^RING_LOG2 > 2^AddrBits (see spec).
+     - ``top_errors.ring_at_top_of_address_space`` (a ring ending exactly at the top
+       works)
+   * - R34
+     - Four statuses outstanding, status FIFO full: a runt's last beat, or an idle close
+       before the commit point, waits for a status entry it never writes; TREADY falls.
+     - medium
+     - A packet that ends uncommitted does not wait for status space (see spec).
+     - ``unit_pkt.runt_end_with_status_fifo_full``
+   * - R35
+     - A 40 ns ``aresetn`` (the input rule's minimum) with a 20 MHz or 10 MHz ``s_clk``:
+       the core leaves reset before that stream domain has seen it and
+       ``a_pub_forward`` fires.
+     - high
+     - Closed-loop block reset: every domain enters reset for any pulse; core and control
+       leave it only after every domain was seen in reset (see spec).
+     - ``top_resets.block_reset_40ns_slow_stream_clock_at_8_phases``,
+       ``block_reset_with_10mhz_stream_clock``, ``two_block_resets_100ns_apart``
+   * - R36
+     - Channel halted, soft reset, IRQ_STATUS cleared; ``aresetn`` at some offsets after
+       the clear sets the channel's error bit again (12 of 40 offsets on robot-main).
+     - medium
+     - see spec
+     - ``top_resets.no_error_interrupt_from_block_reset``
+   * - R37
+     - Reads right after a 15 ns ``wb_rstn`` return reset values of core-side state:
+       CNT_PROTO, STATUS cause, ERR_INDEX and GLB_ERR read 0 on the first access.
+     - medium
+     - STALL held (or the last delivered value) until every snapshot has arrived once
+       (see spec).
+     - ``top_reset.reads_right_after_control_reset``
+   * - R38
+     - Drop policy, hundreds of descriptors posted, Bs slow: the ingress runs out of
+       tokens and counts the drops as DROP_NODESC, as if nothing were posted.
+     - low
+     - CNT_DROP_BEHIND at 0x4C (see spec).
+     - ``top_policy.drop_behind_counted_apart``

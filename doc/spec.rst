@@ -585,8 +585,8 @@ lists tests; it records no results.
      - ``top_boundary::four_bytes_below_4k``, ``buffer_ends_at_4k``
    * - stream clocks slower and faster than ``aclk``, randomized periods (R1)
      - ``top_clocks::fixed_fast_and_slow``, ``randomized_periods``; ``unit_pkt::clean_traffic``
-   * - writes in flight never exceed the slots, robot-min (R2)
-     - ``top_inflight::long_b_latency``
+   * - writes in flight never exceed the slots (R2); every slot used with Bs withheld (R31)
+     - ``top_inflight::long_b_latency``, ``all_slots_in_flight``
    * - zero- and one-byte packets at every offset, runts (R8)
      - ``top_small::zero_and_one_byte``, ``zero_byte_on_every_channel``
    * - TVALID withdrawn or TDATA changed while stalled (FIFO full; no descriptor)
@@ -659,6 +659,20 @@ lists tests; it records no results.
      - ``top_resets::short_stream_reset_pulse``, ``short_control_reset_pulse``, ``stream_reset_fall_at_16_phases``, ``block_reset_min_width_at_8_phases``
    * - ``aresetn`` below the input rule (known issue)
      - ``top_resets_runt::short_block_reset_pulse``
+   * - stray B while its write's AW is held back; with the data's B DECERR; four in a row (R32)
+     - ``top_glb::stray_b_while_aw_held``, ``stray_b_while_aw_held_data_decerr``, ``four_stray_bs_while_aw_held``
+   * - ring passing the top of the address space refused; ring ending at it works (R33)
+     - ``top_errors::ring_at_top_of_address_space``
+   * - runt and idle-closed uncommitted packet end with the status FIFO full, TREADY high (R34)
+     - ``unit_pkt::runt_end_with_status_fifo_full``
+   * - 40 ns ``aresetn`` with 20 MHz ``s_clk`` at 8 phases, a 10 MHz channel streaming, two pulses 100 ns apart (R35)
+     - ``top_resets::block_reset_40ns_slow_stream_clock_at_8_phases``, ``block_reset_with_10mhz_stream_clock``, ``two_block_resets_100ns_apart``
+   * - no error interrupt from ``aresetn`` at 40 offsets (R36)
+     - ``top_resets::no_error_interrupt_from_block_reset``
+   * - reads right after ``wb_rstn``: no reset values of core-side state (R37)
+     - ``top_reset::reads_right_after_control_reset``
+   * - drops while descriptors are posted count DROP_BEHIND, with none posted DROP_NODESC (R38)
+     - ``top_policy::drop_behind_counted_apart``
 
 Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
 

@@ -1,10 +1,12 @@
 """Builds fdm_tb with Verilator once per configuration and runs each top-level cocotb module
 as one pytest item per (configuration, module). FDM_CFGS selects configurations."""
+import ast
 import fcntl
 import os
 import re
 import sys
 import uuid
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
@@ -41,6 +43,23 @@ def known_issues(prefix="top_"):
 
 
 KNOWN_ISSUES = known_issues()
+
+
+def known_issue_cases(prefix="top_"):
+    """Modules with `FDM_KNOWN_ISSUE_CASES = {"case": "why", "main:case": "why", ...}`:
+    failing cases kept in the suite and listed in the README (a "cfg:" key limits one to a
+    configuration). The module's item reports XFAIL when only those fail and fails when
+    any other case does."""
+    cases = {}
+    for path in sorted(TESTS.glob(f"{prefix}*.py")):
+        for node in ast.parse(path.read_text()).body:
+            if isinstance(node, ast.Assign) and \
+                    any(getattr(t, "id", None) == "FDM_KNOWN_ISSUE_CASES" for t in node.targets):
+                cases[path.stem] = ast.literal_eval(node.value)
+    return cases
+
+
+KNOWN_CASES = known_issue_cases()
 
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]
@@ -130,11 +149,33 @@ def skip_unless_selected(cfg, module, modules):
         pytest.skip(f"{module} applies to robot-{'/'.join(modules[module])} only")
 
 
-def run_module(runner, cfg, module, top, build_dir):
-    """Run one cocotb module on a built testbench; a failing cocotb test fails the item."""
+def run_module(runner, cfg, module, top, build_dir, known=None):
+    """Run one cocotb module on a built testbench; a failing cocotb test fails the item,
+    unless every failing one is a known-issue case of this configuration (XFAIL)."""
     for path in (str(DV), str(TESTS)):
         if path not in sys.path:
             sys.path.insert(0, path)
+    if not known:
+        run_cocotb(runner, cfg, module, top, build_dir)
+        return
+    known = {key.split(":")[-1]: why for key, why in known.items()
+             if ":" not in key or key.split(":")[0] == cfg}
+    results = build_dir / module / "results.xml"
+    try:
+        run_cocotb(runner, cfg, module, top, build_dir)
+    except SystemExit:
+        pass                    # the runner exits on any failure; the results say which
+    assert results.is_file(), f"{module}: no results file, the simulation did not run"
+    root = ET.parse(results).getroot()
+    failed = {case.get("name").split("/")[0] for case in root.iter("testcase")
+              if case.find("failure") is not None or case.find("error") is not None}
+    unexpected = sorted(failed - set(known))
+    assert not unexpected, f"{module}: failed {unexpected}"
+    if failed:
+        pytest.xfail("; ".join(f"{case}: {known[case]}" for case in sorted(failed)))
+
+
+def run_cocotb(runner, cfg, module, top, build_dir):
     runner.test(
         test_module=module,
         hdl_toplevel=top,
@@ -152,4 +193,5 @@ def test_top(cfg, module, request):
     skip_unless_selected(cfg, module, MODULES)
     if module in KNOWN_ISSUES:
         request.applymarker(pytest.mark.xfail(reason=KNOWN_ISSUES[module], strict=False))
-    run_module(build(cfg), cfg, module, "fdm_tb", ROOT / "build" / f"sim_{cfg}")
+    run_module(build(cfg), cfg, module, "fdm_tb", ROOT / "build" / f"sim_{cfg}",
+               KNOWN_CASES.get(module))

@@ -4,7 +4,7 @@ module). FDM_CFGS selects configurations."""
 import pytest
 
 from test_sim import (BUILD_ARGS, DV, ROOT, build_model, discover_modules, file_list,
-                      run_module, skip_unless_selected)
+                      known_issue_cases, run_module, skip_unless_selected)
 
 UNIT_TOPS = {"unit_pkt": "fdm_pkt_tb"}  # module -> testbench top
 # RTL each unit testbench compiles, taken in rtl/fdm.f order, so it builds apart from the other units
@@ -13,6 +13,7 @@ UNIT_RTL = {"fdm_pkt_tb": {"fdm_pkg", "fdm_sync", "fdm_rst_sync", "fdm_hs_sync",
 
 
 MODULES = discover_modules("unit_")
+KNOWN_CASES = known_issue_cases("unit_")
 
 
 def build_dir(cfg, top):
@@ -39,4 +40,4 @@ CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES]
 def test_unit(cfg, module):
     skip_unless_selected(cfg, module, MODULES)
     top = UNIT_TOPS[module]
-    run_module(build(cfg, top), cfg, module, top, build_dir(cfg, top))
+    run_module(build(cfg, top), cfg, module, top, build_dir(cfg, top), KNOWN_CASES.get(module))

@@ -7,6 +7,10 @@ from cocotb.triggers import Timer, with_timeout
 from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, REG_GLB_ERR, Cause, State
 from fdm_env import FdmEnv, assert_no_record, cfg_from_env, slot_addr, status, test_seed
 
+FDM_KNOWN_ISSUE_CASES = {
+    "ring_at_top_of_address_space": "enable is accepted for a ring that wraps past the top",
+}
+
 MAX_CYCLES = 150_000   # a hang fails in well under the module's time budget
 SETTLE_NS = 1000       # control snapshots reach the stream side well within this
 

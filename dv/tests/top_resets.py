@@ -11,6 +11,12 @@ from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, CTRL_WEIGHT_LSB, S
 from fdm_env import ACLK_NS, S_CLK_NS, WB_CLK_NS, FdmEnv, cfg_from_env, test_seed
 from fdm_irq_model import ERR_LSB
 
+FDM_KNOWN_ISSUE_CASES = {
+    "no_error_interrupt_from_block_reset": "aresetn can raise a false error interrupt",
+    "block_reset_40ns_slow_stream_clock_at_8_phases": "a slow stream domain can miss a short aresetn",
+    "block_reset_with_10mhz_stream_clock": "the same, at 10 MHz",
+}
+
 WB_PS = int(WB_CLK_NS * 1000)
 SHORT_PS = 500                   # shorter than one period of every clock
 LONG_PS = 40_000                 # four wb_clk cycles
@@ -1078,103 +1084,6 @@ def policy_settle_ns(env):
 
 
 @cocotb.test()
-async def block_reset_40ns_slow_stream_clock_at_8_phases(dut):
-    """A 40 ns aresetn pulse (the input rule's minimum) while one channel's s_clk runs at
-    20 MHz, shorter than that clock's period, falling at 8 phases of it, with writes of
-    every channel in flight: no assertion fires, every channel comes back DISABLED with
-    enable, TAIL and HEAD 0, no AR or AW before it is enabled again, and re-armed channels
-    work as the model says."""
-    cfg = cfg_from_env()
-    slow = cfg.num_ch - 1
-    env = FdmEnv(dut, test_seed(9801), s_clk={slow: SLOW_20MHZ_NS},
-                 mem_args={"b_latency": (150, 250), "w_stall": 0.2})
-    await env.start()
-    errors = Findings()
-    ring_log2 = 3
-    for ch in range(cfg.num_ch):
-        await env.setup_channel(ch, ring_log2=ring_log2)
-    await Timer(policy_settle_ns(env), unit="ns")
-    slow_clk = getattr(dut, f"s{slow}_clk")
-    last_fall_cycle = 0
-    for k in range(8):
-        phase_ps = 125 + k * int(SLOW_20MHZ_NS * 1000) // 8
-        label = f"aresetn 40 ns at s{slow}_clk + {phase_ps} ps"
-        await writes_in_flight_everywhere(env, range(cfg.num_ch), ring_log2)
-        async with env.bus.lock:
-            await RisingEdge(slow_clk)
-            await Timer(phase_ps, unit="ps")
-            fall, _ = await block_pulse(env, MIN_ARESETN_PS)
-        in_flight = sum(1 for ch in range(cfg.num_ch) for aw in open_writes(env, ch)
-                        if aw["cycle"] > last_fall_cycle)
-        last_fall_cycle = fall.cycle
-        assert in_flight, f"{label}: stimulus: no write in flight at the fall"
-        if not await check_back_disabled(env, errors, label):
-            report(errors)
-        await Timer(1000, unit="ns")
-        for ch in range(cfg.num_ch):
-            errors += [f"{label}: {line} before enable was written"
-                       for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
-        await rearm(env, ring_log2)
-        await Timer(policy_settle_ns(env), unit="ns")
-    plans = {ch: [env.rng.randint(16, 1200) for _ in range(2)] for ch in range(cfg.num_ch)}
-    for ch, plan in plans.items():
-        await post_quick(env, ch, buffer_lengths(plan))
-    await send_plans(env, plans)
-    await final_check(env, errors)
-
-
-@cocotb.test()
-async def block_reset_with_10mhz_stream_clock(dut):
-    """One channel's s_clk at 10 MHz, the low end of the stream clock range, streams long
-    packets throughout; 40 ns aresetn pulses cut one of them in the middle, at 4 phases of
-    that clock, with writes of the other channels in flight. The cut packet is discarded
-    to its end; the block comes back and re-armed channels, the slow one included, work
-    as the model says."""
-    cfg = cfg_from_env()
-    slow = cfg.num_ch - 1
-    env = FdmEnv(dut, test_seed(9802), s_clk={slow: SLOW_10MHZ_NS},
-                 mem_args={"b_latency": (150, 250), "w_stall": 0.2})
-    await env.start()
-    errors = Findings()
-    rng = env.rng
-    ring_log2 = 3
-    for ch in range(cfg.num_ch):
-        await env.setup_channel(ch, ring_log2=ring_log2)
-    await Timer(policy_settle_ns(env), unit="ns")
-    slow_clk = getattr(dut, f"s{slow}_clk")
-    fast = [ch for ch in range(cfg.num_ch) if ch != slow]
-    for k in range(4):
-        phase_ps = 250 + k * int(SLOW_10MHZ_NS * 1000) // 4
-        label = f"aresetn 40 ns at s{slow}_clk + {phase_ps} ps"
-        await writes_in_flight_everywhere(env, fast, ring_log2)
-        slow_lengths = [rng.randint(300, 500), 400]      # the second is cut after ~30 beats
-        await post_quick(env, slow, buffer_lengths(slow_lengths))
-        for n in slow_lengths:
-            await env.send(slow, rng.randbytes(n))
-        await RisingEdge(env.monitors[slow].tvalid)       # the cut one is offered
-        await Timer(int(30 * SLOW_10MHZ_NS), unit="ns")
-        async with env.bus.lock:
-            await RisingEdge(slow_clk)
-            await Timer(phase_ps, unit="ps")
-            fall, open_now = await block_pulse(env, MIN_ARESETN_PS)
-        assert open_now == [slow], f"{label}: stimulus: packets open at the fall on {open_now}"
-        if not await check_back_disabled(env, errors, label):
-            report(errors)
-        await env.sources[slow].wait()                    # the rest of the cut packet
-        await Timer(1000, unit="ns")
-        for ch in range(cfg.num_ch):
-            errors += [f"{label}: {line} before enable was written"
-                       for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
-        await rearm(env, ring_log2)
-        await Timer(policy_settle_ns(env), unit="ns")
-    plans = {ch: [rng.randint(16, 1200) for _ in range(2)] for ch in range(cfg.num_ch)}
-    for ch, plan in plans.items():
-        await post_quick(env, ch, buffer_lengths(plan))
-    await send_plans(env, plans)
-    await final_check(env, errors)
-
-
-@cocotb.test()
 async def two_block_resets_100ns_apart(dut):
     """Every channel enabled, descriptors posted and fetched; two 40 ns aresetn pulses whose
     falls are 100 ns apart, and between them software writes enable (issued 0 to 50 ns
@@ -1275,4 +1184,103 @@ async def no_error_interrupt_from_block_reset(dut):
             await Timer(1000, unit="ns")
     cocotb.log.info("IRQ_STATUS off the model at %d of %d offsets: %s", len(bad_offsets),
                     len(IRQ_OFFSETS_NS), sorted(bad_offsets))
+    await final_check(env, errors)
+
+
+# Last in the module: on a block that misses the pulse a FIFO assertion stops the simulation.
+
+@cocotb.test()
+async def block_reset_40ns_slow_stream_clock_at_8_phases(dut):
+    """A 40 ns aresetn pulse (the input rule's minimum) while one channel's s_clk runs at
+    20 MHz, shorter than that clock's period, falling at 8 phases of it, with writes of
+    every channel in flight: no assertion fires, every channel comes back DISABLED with
+    enable, TAIL and HEAD 0, no AR or AW before it is enabled again, and re-armed channels
+    work as the model says."""
+    cfg = cfg_from_env()
+    slow = cfg.num_ch - 1
+    env = FdmEnv(dut, test_seed(9801), s_clk={slow: SLOW_20MHZ_NS},
+                 mem_args={"b_latency": (150, 250), "w_stall": 0.2})
+    await env.start()
+    errors = Findings()
+    ring_log2 = 3
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=ring_log2)
+    await Timer(policy_settle_ns(env), unit="ns")
+    slow_clk = getattr(dut, f"s{slow}_clk")
+    last_fall_cycle = 0
+    for k in range(8):
+        phase_ps = 125 + k * int(SLOW_20MHZ_NS * 1000) // 8
+        label = f"aresetn 40 ns at s{slow}_clk + {phase_ps} ps"
+        await writes_in_flight_everywhere(env, range(cfg.num_ch), ring_log2)
+        async with env.bus.lock:
+            await RisingEdge(slow_clk)
+            await Timer(phase_ps, unit="ps")
+            fall, _ = await block_pulse(env, MIN_ARESETN_PS)
+        in_flight = sum(1 for ch in range(cfg.num_ch) for aw in open_writes(env, ch)
+                        if aw["cycle"] > last_fall_cycle)
+        last_fall_cycle = fall.cycle
+        assert in_flight, f"{label}: stimulus: no write in flight at the fall"
+        if not await check_back_disabled(env, errors, label):
+            report(errors)
+        await Timer(1000, unit="ns")
+        for ch in range(cfg.num_ch):
+            errors += [f"{label}: {line} before enable was written"
+                       for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
+        await rearm(env, ring_log2)
+        await Timer(policy_settle_ns(env), unit="ns")
+    plans = {ch: [env.rng.randint(16, 1200) for _ in range(2)] for ch in range(cfg.num_ch)}
+    for ch, plan in plans.items():
+        await post_quick(env, ch, buffer_lengths(plan))
+    await send_plans(env, plans)
+    await final_check(env, errors)
+
+
+@cocotb.test()
+async def block_reset_with_10mhz_stream_clock(dut):
+    """One channel's s_clk at 10 MHz, the low end of the stream clock range, streams long
+    packets throughout; 40 ns aresetn pulses cut one of them in the middle, at 4 phases of
+    that clock, with writes of the other channels in flight. The cut packet is discarded
+    to its end; the block comes back and re-armed channels, the slow one included, work
+    as the model says."""
+    cfg = cfg_from_env()
+    slow = cfg.num_ch - 1
+    env = FdmEnv(dut, test_seed(9802), s_clk={slow: SLOW_10MHZ_NS},
+                 mem_args={"b_latency": (150, 250), "w_stall": 0.2})
+    await env.start()
+    errors = Findings()
+    rng = env.rng
+    ring_log2 = 3
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=ring_log2)
+    await Timer(policy_settle_ns(env), unit="ns")
+    slow_clk = getattr(dut, f"s{slow}_clk")
+    fast = [ch for ch in range(cfg.num_ch) if ch != slow]
+    for k in range(4):
+        phase_ps = 250 + k * int(SLOW_10MHZ_NS * 1000) // 4
+        label = f"aresetn 40 ns at s{slow}_clk + {phase_ps} ps"
+        await writes_in_flight_everywhere(env, fast, ring_log2)
+        slow_lengths = [rng.randint(300, 500), 400]      # the second is cut after ~30 beats
+        await post_quick(env, slow, buffer_lengths(slow_lengths))
+        for n in slow_lengths:
+            await env.send(slow, rng.randbytes(n))
+        await RisingEdge(env.monitors[slow].tvalid)       # the cut one is offered
+        await Timer(int(30 * SLOW_10MHZ_NS), unit="ns")
+        async with env.bus.lock:
+            await RisingEdge(slow_clk)
+            await Timer(phase_ps, unit="ps")
+            fall, open_now = await block_pulse(env, MIN_ARESETN_PS)
+        assert open_now == [slow], f"{label}: stimulus: packets open at the fall on {open_now}"
+        if not await check_back_disabled(env, errors, label):
+            report(errors)
+        await env.sources[slow].wait()                    # the rest of the cut packet
+        await Timer(1000, unit="ns")
+        for ch in range(cfg.num_ch):
+            errors += [f"{label}: {line} before enable was written"
+                       for line in bus_starts(env, ch, fall.cycle, env.mem.cycle)]
+        await rearm(env, ring_log2)
+        await Timer(policy_settle_ns(env), unit="ns")
+    plans = {ch: [rng.randint(16, 1200) for _ in range(2)] for ch in range(cfg.num_ch)}
+    for ch, plan in plans.items():
+        await post_quick(env, ch, buffer_lengths(plan))
+    await send_plans(env, plans)
     await final_check(env, errors)
