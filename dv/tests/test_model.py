@@ -268,7 +268,7 @@ def test_flags_travel_to_record():
     assert m.records(0)[0]["flags"] == flags
     assert image_at(m, RING, 16) == rec(11, 12, flags)
     assert m.counters(0) == {"PROTO": 1, "KEEP": 1, "TRUNC": 0, "NO_TLAST": 1,
-                             "DROP_NODESC": 0, "DROP_RUNT": 0}
+                             "DROP_NODESC": 0, "DROP_RUNT": 0, "DROP_BEHIND": 0}
 
 
 def test_ring_overrun():
@@ -587,3 +587,45 @@ def test_wb_reset_restores_register_defaults():
     for name, want in expected.items():
         assert m.reg_read(0, name) == want, f"{name} after wb_rstn"
     assert (m.irq.enable, m.irq.time_pre, m.irq.status) == (0, 0, 0)
+
+
+@pytest.mark.parametrize("cfg", ["main", "min"])
+def test_ring_past_the_top_refused(cfg):
+    m = FdmModel(CFGS[cfg])
+    top = 1 << CFGS[cfg].addr_bits
+    m.reg_write(0, "RING_BASE_LO", (top - 16) & 0xFFFF_FFFF)
+    m.reg_write(0, "RING_BASE_HI", (top - 16) >> 32)
+    m.reg_write(0, "RING_LOG2", 1)                     # slot 1 would be at the top
+    assert m.reg_write(0, "CTRL", CTRL_ENABLE | 0x100) == (True, 0x100)
+    assert m.state(0) == State.DISABLED
+    m.reg_write(0, "RING_BASE_LO", (top - 32) & 0xFFFF_FFFF)   # ends exactly at the top
+    assert m.reg_write(0, "CTRL", CTRL_ENABLE | 0x100) == (False, 0x101)
+    assert m.state(0) == State.RUNNING
+
+
+def test_drop_behind_and_nodesc():
+    m = setup(descs=((BUF, 256), (BUF + 0x1000, 256)))
+    m.drop_behind(0, RawPacket(payload(20), proto=True, ts=1))  # posted, no token yet
+    m.packet(0, RawPacket(payload(30), ts=2))                   # takes index 0
+    m.packet(0, RawPacket(payload(40), ts=3))                   # index 1
+    m.packet(0, RawPacket(payload(50), ts=4))                   # nothing posted
+    assert m.counters(0)["DROP_BEHIND"] == 1 and m.counters(0)["DROP_NODESC"] == 1
+    assert m.counters(0)["PROTO"] == 1
+    assert [r["ts"] for r in m.records(0)] == [2, 3]
+    with pytest.raises(AssertionError):
+        m.drop_behind(0, RawPacket(payload(10), ts=5))          # none posted: not behind
+    m.desc_write(0, 2, BUF + 0x2000, 256)
+    m.reg_write(0, "TAIL", 3)
+    m.drop_behind(0, RawPacket(payload(10), ts=6), near_post=True)
+    assert m.counter_bounds(0)["DROP_BEHIND"] == (1, 2)
+    assert m.counter_bounds(0)["DROP_NODESC"] == (1, 2)
+
+
+def test_block_reset_kept_pending():
+    m = setup()
+    m.block_reset(pending=True)
+    assert m.reg_write(0, "CTRL", CTRL_ENABLE)[0] is True      # pending: ERR
+    assert m.reg_write(0, "TAIL", 1)[0] is True
+    m.reset_done(0)
+    assert m.reg_write(0, "CTRL", CTRL_ENABLE)[0] is False
+    assert m.state(0) == State.RUNNING
