@@ -182,6 +182,7 @@ def run_cocotb(runner, cfg, module, top, build_dir):
         hdl_toplevel_lang="verilog",  # the runner knows it only after its own build()
         build_dir=build_dir,
         test_dir=build_dir / module,
+        results_xml=str(build_dir / module / "results.xml"),
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
         extra_env={"FDM_CFG": cfg},
         timescale=("1ns", "1ps"),

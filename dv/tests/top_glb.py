@@ -569,8 +569,10 @@ async def aw_held_with_strays(dut, seed, strays, data_resp=None):
         env.mem.stray_b(ch)
     await wait_for(dut, lambda: len(stray_bs(env)) == strays, f"{strays} stray B handshakes")
     assert not env.mem.aw_log, f"stimulus: an AW handshook before the strays: {env.mem.aw_log[:1]}"
-    hold = AW_HOLD_CYCLES + (100 if many else 0)  # time for grants the strays might free
-    await wait_for(dut, lambda: env.mem.cycle - held_from >= hold, "end of the AWREADY hold")
+    strays_in = env.mem.cycle
+    await wait_for(dut, lambda: env.mem.cycle - held_from >= AW_HOLD_CYCLES
+                   and env.mem.cycle - strays_in >= (100 if many else 0),
+                   "end of the AWREADY hold")    # time for grants the strays might free
     env.mem.release_awready()
     await wait_glb_err(env, GLB_UNEXP_B)
     await env.check()
