@@ -1220,6 +1220,7 @@ async def block_reset_40ns_slow_stream_clock_at_8_phases(dut):
                         if aw["cycle"] > last_fall_cycle)
         last_fall_cycle = fall.cycle
         assert in_flight, f"{label}: stimulus: no write in flight at the fall"
+        cocotb.log.info("%s: %d writes in flight at the fall", label, in_flight)
         if not await check_back_disabled(env, errors, label):
             report(errors)
         await Timer(1000, unit="ns")
@@ -1270,9 +1271,16 @@ async def block_reset_with_10mhz_stream_clock(dut):
             await Timer(phase_ps, unit="ps")
             fall, open_now = await block_pulse(env, MIN_ARESETN_PS)
         assert open_now == [slow], f"{label}: stimulus: packets open at the fall on {open_now}"
+        cocotb.log.info("%s: ch%d packet cut at the fall", label, slow)
         if not await check_back_disabled(env, errors, label):
             report(errors)
-        await env.sources[slow].wait()                    # the rest of the cut packet
+        start = get_sim_time("ns")
+        while not env.sources[slow].idle():               # the rest of the cut packet
+            await Timer(1000, unit="ns")
+            if get_sim_time("ns") - start > 60_000:
+                errors.append(f"{label}: ch{slow} takes no more of the cut packet 60 us "
+                              f"after the fall (TREADY {getattr(dut, f's{slow}_axis_tready').value})")
+                report(errors)
         await Timer(1000, unit="ns")
         for ch in range(cfg.num_ch):
             errors += [f"{label}: {line} before enable was written"
