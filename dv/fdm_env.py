@@ -31,6 +31,7 @@ RING_STRIDE = 0x0001_0000
 BUF_REGION = 0x0010_0000      # packet buffers, bump-allocated with guard bands
 GUARD_BYTES = 64
 GUARD_VALUE = 0xA5
+FAR_BYTES = 0x10_0000         # expected bytes this far past the buffers are checked run by run
 
 
 def cfg_from_env():
@@ -105,10 +106,11 @@ class BusLog:
                                   int(dut.m_axi_bresp.value)))
 
     def max_in_flight(self):
-        """Writes the master has started (AWVALID up) and not yet seen B for."""
+        """Writes the master has started (AWVALID up) and not yet seen B for; a B retires
+        its write before an AW of the same cycle counts."""
         events = [(c, 1) for c, *_ in self.aw_rise] + [(c, -1) for c, *_ in self.b_hs]
         level = peak = 0
-        for _, step in sorted(events, key=lambda e: (e[0], -e[1])):
+        for _, step in sorted(events):
             level += step
             peak = max(peak, level)
         return peak
@@ -357,7 +359,7 @@ class FdmEnv:
         return err
 
     async def check_counters(self, ch, where, timeout_ns=5000, poll_ns=400):
-        """All six counters over Wishbone against the model, which must know them exactly;
+        """All seven counters over Wishbone against the model, which must know them exactly;
         they cross from the stream domain through a resampling synchronizer, so give them
         a moment to arrive."""
         bounds = self.model.counter_bounds(ch)
@@ -551,10 +553,21 @@ class FdmEnv:
         unknown = self.model.unknown_ranges()
         allowed = self.model.allowed_ranges()
         span_lo = RING_REGION
+        far_lo = self._next_buf + FAR_BYTES
+        far = [(lo, d) for lo, d in runs if lo >= far_lo]   # rings placed high up
+        runs = [(lo, d) for lo, d in runs if lo < far_lo]
         span_hi = max([self._next_buf] + [lo + len(d) for lo, d in runs]) + 0x1000
         want = bytearray(span_hi - span_lo)
         for addr, b in self.backdoor.items():
-            want[addr - span_lo] = b
+            if addr < span_hi:
+                want[addr - span_lo] = b
+        for lo, data in far:
+            actual = self.mem.read(lo, len(data))
+            bad = [lo + k for k in range(len(data)) if data[k] != actual[k]]
+            if bad:
+                errors.append(f"{len(bad)} wrong bytes in [{lo:#x}, {lo + len(data):#x}), "
+                              f"first {bad[0]:#x}: {actual[bad[0] - lo]:#04x}, expected "
+                              f"{data[bad[0] - lo]:#04x}")
         for lo, data in runs:
             assert span_lo <= lo and lo + len(data) <= span_hi, f"expected bytes at {lo:#x}"
             want[lo - span_lo:lo - span_lo + len(data)] = data

@@ -280,6 +280,21 @@ class FdmMemory:
             await edge
             stage.tick(self.cycle)
 
+    def hold_awready(self):
+        """Hold AWREADY low from the next cycle until release_awready(); the random
+        back-pressure is suspended meanwhile."""
+        channel = self.ram.write_if.aw_channel
+        self._aw_pauses = channel._pause_generator
+        channel.clear_pause_generator()
+        channel.pause = True
+
+    def release_awready(self):
+        channel = self.ram.write_if.aw_channel
+        channel.pause = False
+        if getattr(self, "_aw_pauses", None) is not None:
+            channel.set_pause_generator(self._aw_pauses)
+        self._aw_pauses = None
+
     def stray_b(self, bid, resp="OKAY"):
         """Queue one B on bid that answers no AW; the caller picks an ID with nothing
         outstanding. in_flight is raised here so the monitor's decrement at the B
@@ -472,6 +487,11 @@ class FdmMemory:
                 continue
             was_reset = False
 
+            # a B retires its write before an AW in the same cycle counts: a true count
+            b_hs = _int(s["bvalid"].value) == 1 and _int(s["bready"].value) == 1
+            if b_hs:
+                self.in_flight -= 1
+
             aw_valid = _int(s["awvalid"].value) == 1
             if aw_valid:
                 aw = (_int(s["awid"].value), _int(s["awaddr"].value), _int(s["awlen"].value),
@@ -522,13 +542,12 @@ class FdmMemory:
                 if self._w_owed:
                     self.w_bubble += 1
 
-            if _int(s["bvalid"].value) == 1 and _int(s["bready"].value) == 1:
+            if b_hs:
                 bid = _int(s["bid"].value)
                 waiting = self._b_wait.get(bid)
                 index = waiting.pop(0) if waiting else None
                 self.b_log.append({"cycle": self.cycle, "id": bid,
                                    "resp": _int(s["bresp"].value), "aw": index})
-                self.in_flight -= 1
 
             if _int(s["arvalid"].value) == 1:
                 ar = (_int(s["arid"].value), _int(s["araddr"].value), _int(s["arlen"].value),
