@@ -7,9 +7,6 @@ from cocotb.triggers import Timer, with_timeout
 from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, REG_GLB_ERR, Cause, State
 from fdm_env import FdmEnv, assert_no_record, cfg_from_env, slot_addr, status, test_seed
 
-FDM_KNOWN_ISSUE_CASES = {
-    "ring_at_top_of_address_space": "enable is accepted for a ring that wraps past the top",
-}
 
 MAX_CYCLES = 150_000   # a hang fails in well under the module's time budget
 SETTLE_NS = 1000       # control snapshots reach the stream side well within this
@@ -519,19 +516,26 @@ async def ring_at_top_of_address_space(dut):
     assert rec_addrs == {top - 32, top - 16}, f"records at {sorted(map(hex, rec_addrs))}"
     assert set(ar_addrs) == {top - 32, top - 16}, f"descriptor reads at {sorted(map(hex, ar_addrs))}"
 
-    base = top - 16
+    # Refused rings. The first is the wrapping case itself; it posts no descriptor, as its
+    # slot 0 is the good ring's slot 1. The second (64 bytes below the top, 8 slots) has a
+    # descriptor and TAIL posted, so a wrongly accepted enable would also fetch.
     await env.setup_channel(refused, ring_log2=1, enable=False)
-    env.ring_base[refused] = base
-    await env.ch_write(refused, "RING_BASE_LO", base & 0xFFFF_FFFF)
-    await env.ch_write(refused, "RING_BASE_HI", base >> 32)
-    env.post(refused, env.alloc(256), 256)
-    await env.write_tail(refused)
-    aws, ars = len(env.mem.aw_log), len(env.mem.ar_log)
-    ctrl = env.ctrl[refused] | CTRL_ENABLE
-    await env.ch_write(refused, "CTRL", ctrl, check=False)   # ERR as the model says, or fails
-    await Timer(2000, unit="ns")
-    assert not await env.ch_read(refused, "CTRL") & CTRL_ENABLE, "refused enable reads 1"
-    assert (await status(env, refused))[0] == State.DISABLED
-    started = [e for e in env.mem.aw_log[aws:] + env.mem.ar_log[ars:] if e["id"] == refused]
-    assert not started, f"ch{refused}: AW or AR after a refused enable: {started[:2]}"
+    for base, ring_log2, posted in ((top - 16, 1, False), (top - 64, 3, True)):
+        env.ring_base[refused] = base
+        env.ring_log2[refused] = ring_log2
+        await env.ch_write(refused, "RING_BASE_LO", base & 0xFFFF_FFFF)
+        await env.ch_write(refused, "RING_BASE_HI", base >> 32)
+        await env.ch_write(refused, "RING_LOG2", ring_log2)
+        if posted:
+            env.post(refused, env.alloc(256), 256)
+            await env.write_tail(refused)
+        aws, ars = len(env.mem.aw_log), len(env.mem.ar_log)
+        ctrl = env.ctrl[refused] | CTRL_ENABLE
+        await env.ch_write(refused, "CTRL", ctrl, check=False)   # ERR as the model says, or fails
+        await Timer(2000, unit="ns")
+        assert not await env.ch_read(refused, "CTRL") & CTRL_ENABLE, \
+            f"ring at {base:#x}: refused enable reads 1"
+        assert (await status(env, refused))[0] == State.DISABLED
+        started = [e for e in env.mem.aw_log[aws:] + env.mem.ar_log[ars:] if e["id"] == refused]
+        assert not started, f"ch{refused}: AW or AR after a refused enable: {started[:2]}"
     await env.check()

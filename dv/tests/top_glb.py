@@ -9,11 +9,6 @@ from fdm_env import (BUF_REGION, FdmEnv, assert_no_record, cfg_from_env, status,
                      to_int)
 from fdm_model import FdmModel
 
-FDM_KNOWN_ISSUE_CASES = {
-    "stray_b_while_aw_held": "a B before its write's AW handshake retires that write",
-    "stray_b_while_aw_held_data_decerr": "the same",
-    "four_stray_bs_while_aw_held": "the same; the freed slots overflow the AW queue",
-}
 
 MAX_CYCLES = 150_000
 SETTLE_NS = 1000          # the stall policy reaches the stream side through a snapshot

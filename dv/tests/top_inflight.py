@@ -5,10 +5,6 @@ from cocotb.triggers import ClockCycles
 
 from fdm_env import FdmEnv, test_seed
 
-FDM_KNOWN_ISSUE_CASES = {
-    "all_slots_in_flight": "data grants keep slots back for records: 14 of 16 in flight, 3 of 4",
-    "main:long_b_latency": "the same reserve: 14 of 16 writes in flight on robot-main",
-}
 
 FILL_B_LATENCY = 2000   # aclk cycles: the slots fill long before the first B returns
 

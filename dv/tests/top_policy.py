@@ -6,9 +6,6 @@ from cocotb.triggers import Timer
 from fdm_cfg import CTRL_ENABLE, State
 from fdm_env import FdmEnv, test_seed
 
-FDM_KNOWN_ISSUE_CASES = {
-    "drop_behind_counted_apart": "drops while descriptors are posted count DROP_NODESC",
-}
 
 FETCH_NS = 3000    # posted descriptors reach the prefetch slots well within this
 SNAPSHOT_NS = 1000 # a CTRL write reaches the core and the stream domain well within this

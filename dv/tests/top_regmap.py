@@ -6,7 +6,6 @@ import cocotb
 import fdm_regs
 from fdm_env import FdmEnv, test_seed
 
-FDM_KNOWN_ISSUE = "CNT_DROP_BEHIND (channel offset 0x4C) is in the register description, not yet in the RTL: reads get ERR"
 
 # Fields the write pass leaves at 0: enable starts the channel (and locks the ring
 # registers), soft_reset starts a drain; both are exercised by top_reset and top_errors.

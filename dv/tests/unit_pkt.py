@@ -15,9 +15,6 @@ from fdm_cfg import Flag
 from fdm_env import JitterClock, cfg_from_env, test_seed
 from fdm_monitor import StreamMonitor
 
-FDM_KNOWN_ISSUE_CASES = {
-    "runt_end_with_status_fifo_full": "a runt's last beat waits for a status slot it does not use",
-}
 
 ACLK_NS = 2.0
 SETTLE_CYCLES = 40  # a control change has crossed after this many cycles of both clocks
