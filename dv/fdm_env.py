@@ -1,5 +1,6 @@
 """Top-level cocotb environment for fdm_tb: clocks, resets, register bus, rings, streams,
 memory, bus event log and the end-of-test check against the transaction model."""
+import bisect
 import logging
 import os
 import random
@@ -126,9 +127,18 @@ class BusLog:
         return len(self.w_hs) / span, gaps, span, bursts
 
     def record_latencies(self, env):
-        """Per completion record: aclk cycles from the packet's last data B to the record's
-        AWVALID. Bursts of one ID return B in AW order; packets are told apart by buffer."""
-        latencies = []
+        """Per matched completion record: aclk cycles from its packet's last data B to the
+        record's AWVALID."""
+        return [lat for _, _, lat in self.record_match(env)[0]]
+
+    def record_match(self, env):
+        """Match every record AW to its packet: ([(ch, ring index, latency)], [problems]).
+        Bursts of one ID return B in AW order; packets are told apart by buffer, records by
+        ring slot and how often the slot was written. A record with no data write of its
+        packet before it, or whose last data write has no B, is a problem, and so is a data
+        AW in no posted buffer of its channel."""
+        matched, problems = [], []
+        beat = env.cfg.beat_bytes
         b_by_id = {}
         for cycle, bid, _ in self.b_hs:
             b_by_id.setdefault(bid, []).append(cycle)
@@ -143,6 +153,8 @@ class BusLog:
                 continue
             rec_lo, rec_hi = env.record_region(ch)
             size = 1 << env.ring_log2[ch]
+            order = sorted(range(len(buffers)), key=lambda k: buffers[k][0])
+            starts = [buffers[k][0] - buffers[k][0] % beat for k in order]
             aws = aw_by_id.get(ch, [])
             bs = b_by_id.get(ch, [])
             last_data = {}     # ring index -> position of its last data AW
@@ -155,19 +167,40 @@ class BusLog:
                     seen[slot] = seen.get(slot, 0) + 1
                     rec_pos[index] = pos
                     continue
-                for index, (lo, length) in enumerate(buffers):
-                    if lo - 16 <= addr < lo + length:
-                        last_data[index] = pos
-                        break
-            for index, pos in rec_pos.items():
+                k = bisect.bisect_right(starts, addr) - 1
+                if k < 0 or addr >= buffers[order[k]][0] + buffers[order[k]][1]:
+                    problems.append(f"ch{ch} data AW 0x{addr:x} in no posted buffer")
+                    continue
+                last_data[order[k]] = pos
+            for index, pos in sorted(rec_pos.items()):
                 data_pos = last_data.get(index)
-                if data_pos is None or data_pos >= len(bs) or pos >= len(aws):
+                if data_pos is None or data_pos > pos:
+                    problems.append(f"ch{ch} record {index}: no data write of its packet before it")
+                    continue
+                if data_pos >= len(bs):
+                    problems.append(f"ch{ch} record {index}: its packet's last data write has no B")
                     continue
                 addr = aws[pos][1]
                 rises = [c for c in rise_of.get((ch, addr), []) if c <= aws[pos][0]]
                 rise = rises[-1] if rises else aws[pos][0]
-                latencies.append(rise - bs[data_pos])
-        return latencies
+                matched.append((ch, index, rise - bs[data_pos]))
+        return matched, problems
+
+    def record_errors(self, env, lo, hi):
+        """Problems of record_match, records outside [lo, hi] cycles, and model records
+        with no record write on the bus; returns (latencies, errors)."""
+        matched, errors = self.record_match(env)
+        for ch, index, lat in matched:
+            if not lo <= lat <= hi:
+                errors.append(f"ch{ch} record {index}: AWVALID {lat} cycles after its "
+                              f"packet's last data B, allowed {lo}..{hi}")
+        on_bus = {(ch, index) for ch, index, _ in matched}
+        for ch in env.ring_base:
+            for rec in env.model.records(ch):
+                if (ch, rec["index"]) not in on_bus:
+                    errors.append(f"ch{ch} record {rec['index']}: the model expects it, "
+                                  f"no matched record write on the bus")
+        return [lat for _, _, lat in matched], errors
 
 
 class JitterClock:
@@ -531,7 +564,7 @@ class FdmEnv:
         cocotb.log.info("check passed: %s", {ch: self.model.head(ch) for ch in range(self.cfg.num_ch)})
 
     def _mem_errors(self):
-        errors = list(self.mem.violations)
+        errors = list(self.mem.violations) + self.mem.w_unmatched()
         if self.mem.outside:
             errors.append(f"{self.mem.outside} bytes written outside allowed ranges: "
                           f"{self.mem.outside_log[:5]}")

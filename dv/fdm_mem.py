@@ -161,7 +161,8 @@ class FdmMemory:
       ar_log  {cycle_valid, cycle, id, addr, len}
     Counters: max_in_flight (AW handshakes minus B handshakes), w_beats, w_stall (WVALID
     and not WREADY), w_bubble (no WVALID while an accepted AW still owes W beats).
-    violations: list of strings; outside: bytes written outside allowed ranges.
+    violations: list of strings; outside: bytes written outside allowed ranges;
+    w_unmatched(): W beats without an AW, AWs without all their W beats.
     faults: error responses and RLAST corruptions actually returned, by kind."""
 
     def __init__(self, dut, cfg, clock, reset, seed=0, size=16 << 20, prefix="m_axi"):
@@ -382,9 +383,23 @@ class FdmMemory:
         self.violations.append(f"cycle {self.cycle}: {text}")
         cocotb.log.error("m_axi: %s", text)
 
+    def w_unmatched(self):
+        """Errors for W beats still waiting for an AW and AWs still owed W beats; call once
+        the master is idle (AxiRam would hand leftover beats to the next AW)."""
+        errors = []
+        if self._w_early:
+            errors.append(f"{len(self._w_early)} W beats never got an AW")
+        if self._w_owed:
+            aw, seen = self._w_owed[0]
+            errors.append(f"{len(self._w_owed)} AWs short of W beats, first AWID {aw['id']} "
+                          f"AWADDR 0x{aw['addr']:x}: {seen} of {aw['len'] + 1} beats")
+        return errors
+
     def check(self):
-        """Raise if any protocol violation or out-of-range byte was seen."""
+        """Raise if any protocol violation, out-of-range byte or unmatched W was seen."""
         assert not self.violations, "AXI violations:\n" + "\n".join(self.violations[:20])
+        unmatched = self.w_unmatched()
+        assert not unmatched, "; ".join(unmatched)
         assert self.outside == 0, f"{self.outside} bytes written outside allowed ranges: " \
             f"{self.outside_log[:10]}"
 

@@ -2,6 +2,7 @@
 AXI4-Stream bus, framed as the specification's ingress frames them."""
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
 
 from fdm_model import RawPacket
 
@@ -48,6 +49,8 @@ class StreamMonitor:
         self.runt_min_getter = runt_min_getter
         self.packets = []  # every RawPacket reported, also kept when a callback is set
         self.beats = 0
+        self.stall_cycles = 0  # TVALID high, TREADY low: data a sensor would lose
+        self.first_stall = None  # sim time (ns) of the first such cycle
         self.in_reset = False
         self._clear()
         self._tasks = [cocotb.start_soon(self._run()), cocotb.start_soon(self._watch_reset())]
@@ -109,6 +112,9 @@ class StreamMonitor:
             if self.stalled and payload != self.stall_payload:
                 self.proto = True  # payload changed before the handshake
             if _int(self.tready.value) != 1:
+                self.stall_cycles += 1
+                if self.first_stall is None:
+                    self.first_stall = get_sim_time("ns")
                 self.stalled = True
                 self.stall_payload = payload
                 continue
