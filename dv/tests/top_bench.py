@@ -1,57 +1,45 @@
-"""Throughput and record-latency benchmarks against the specification's targets; each prints
+"""Throughput and record-latency targets of the specification as checks; each test prints
 one BENCH line."""
 import cocotb
-from cocotb.triggers import Timer
 
+from fdm_bench import full_rate_run, losses, offered_w_load, percentile, send_all
 from fdm_env import FdmEnv, test_seed
 
 PACKET_BYTES = 1500
 PACKETS = 50
+LATENCY_MIN = 1        # a record may not start before its packet's last data B
 LATENCY_TARGET = 64
-
-
-async def send_all(env, ch, packets):
-    for data in packets:
-        await env.send(ch, data)
 
 
 @cocotb.test()
 async def throughput(dut):
     """Every channel streams 1,500-byte packets, a beat every stream cycle, drop policy,
-    100-cycle write-response latency: no packet may be dropped, and every record meets the
-    latency target under this load too."""
-    env = FdmEnv(dut, test_seed(7707), mem_args={"b_latency": (100, 100)}, bus_log=True,
-                 max_cycles=600_000)
-    await env.start()
-    cfg, rng = env.cfg, env.rng
-    for ch in range(cfg.num_ch):
-        await env.setup_channel(ch, ring_log2=6, stall=False)
-        await env.post_buffers(ch, [PACKET_BYTES] * PACKETS)
-    await Timer(3000, unit="ns")   # first descriptors fetched before the streams start
-    tasks = [cocotb.start_soon(send_all(env, ch, [rng.randbytes(PACKET_BYTES)
-                                                   for _ in range(PACKETS)]))
-             for ch in range(cfg.num_ch)]
-    for task in tasks:
-        await task
-    await env.streams_idle()
-    await Timer(20_000, unit="ns")
-    dropped = 0
-    for ch in range(cfg.num_ch):
-        dropped += await env.ch_read(ch, "CNT_DROP_NODESC")
-        dropped += PACKETS - await env.ch_read(ch, "HEAD")
+    100-cycle write-response latency. A sensor does not wait: any stream cycle with TVALID
+    high and TREADY low fails, as do drops, truncation, unmatched records, record
+    latency outside 1..64 and any difference from the model."""
+    env = await full_rate_run(dut, 7707, PACKET_BYTES, PACKETS)
+    cfg = env.cfg
+    stalls, dropped, truncated = await losses(env, PACKETS)
     w_util, gaps, span, bursts = env.log.w_figures()
-    lat = env.log.record_latencies(env)
+    lat, lat_errors = env.log.record_errors(env, LATENCY_MIN, LATENCY_TARGET)
+    lat.sort()
     cocotb.log.info(
-        "BENCH throughput cfg=%s dropped=%d packets=%d w_util=%.3f w_cycles=%d bursts=%d "
-        "idle_between_bursts_mean=%.2f idle_between_bursts_max=%d rec_latency_max=%s "
-        "rec_latency_target=%d",
-        cfg.name, dropped, cfg.num_ch * PACKETS, w_util, span, bursts,
-        sum(gaps) / len(gaps) if gaps else 0.0, max(gaps) if gaps else 0,
-        max(lat) if lat else "n/a", LATENCY_TARGET)
-    assert dropped == 0, f"{dropped} packets dropped, target 0"
-    assert lat, "no completion record seen on the bus"
-    assert max(lat) <= LATENCY_TARGET, \
-        f"record AW {max(lat)} cycles after the last data B, target {LATENCY_TARGET}"
+        "BENCH throughput cfg=%s packets=%d stall_cycles=%d dropped=%d truncated=%d "
+        "w_util=%.3f offered=%.3f w_cycles=%d bursts=%d idle_between_bursts_mean=%.2f "
+        "idle_between_bursts_max=%d records=%d rec_latency_median=%s rec_latency_max=%s "
+        "rec_latency_target=%d..%d",
+        cfg.name, cfg.num_ch * PACKETS, sum(stalls.values()), dropped, truncated, w_util,
+        offered_w_load(cfg, PACKET_BYTES), span, bursts, sum(gaps) / len(gaps) if gaps else 0.0,
+        max(gaps) if gaps else 0, len(lat), percentile(lat, 0.5) if lat else "n/a",
+        lat[-1] if lat else "n/a", LATENCY_MIN, LATENCY_TARGET)
+    for line in lat_errors[:20]:
+        cocotb.log.error("%s", line)
+    stalled = {ch: n for ch, n in stalls.items() if n}
+    assert not stalled, "stream cycles with TVALID high and TREADY low (lost by a sensor), " \
+        f"per channel: {stalled}, first at " \
+        f"{min(env.monitors[ch].first_stall for ch in stalled)} ns"
+    assert dropped == 0 and truncated == 0, f"{dropped} dropped, {truncated} truncated, target 0"
+    assert not lat_errors, f"{len(lat_errors)} record problems, first: {lat_errors[0]}"
     await env.check()
 
 
@@ -69,18 +57,21 @@ async def latency_run(dut, seed, mem_args, label):
     for task in tasks:
         await task
     await env.check()
-    lat = sorted(env.log.record_latencies(env))
+    lat, errors = env.log.record_errors(env, LATENCY_MIN, LATENCY_TARGET)
+    lat.sort()
     assert lat, "no completion record seen on the bus"
     hist = {}
     for value in lat:
         bucket = value // 8 * 8
         hist[bucket] = hist.get(bucket, 0) + 1
     cocotb.log.info(
-        "BENCH latency cfg=%s awready=%s records=%d max=%d median=%d p99=%d target=%d hist=%s",
-        cfg.name, label, len(lat), lat[-1], lat[len(lat) // 2], lat[(len(lat) * 99) // 100],
-        LATENCY_TARGET, ",".join(f"{k}-{k + 7}:{v}" for k, v in sorted(hist.items())))
-    assert lat[-1] <= LATENCY_TARGET, \
-        f"record AW {lat[-1]} cycles after the last data B, target {LATENCY_TARGET}"
+        "BENCH latency cfg=%s awready=%s records=%d max=%d median=%d p99=%d target=%d..%d "
+        "hist=%s", cfg.name, label, len(lat), lat[-1], percentile(lat, 0.5),
+        percentile(lat, 0.99), LATENCY_MIN, LATENCY_TARGET,
+        ",".join(f"{k}-{k + 7}:{v}" for k, v in sorted(hist.items())))
+    for line in errors[:20]:
+        cocotb.log.error("%s", line)
+    assert not errors, f"{len(errors)} record problems, first: {errors[0]}"
 
 
 @cocotb.test()
