@@ -1,17 +1,32 @@
 """Containment target: random SLVERR/DECERR on data buffers, ring slots and descriptor
 reads, wrong RLAST, rejected descriptors, ring overruns, random latency and back-pressure,
 violating stream sources and soft resets; no byte may land outside a posted buffer or the
-ring slot of a posted descriptor. Prints one BENCH line."""
+ring slot of a posted descriptor, and every completed packet's record and buffer must be
+what its packet predicts. Prints one BENCH line; FDM_CONTAIN_SEEDS ("a-b" or "a,b,c")
+replaces the CI seeds."""
+import json
+import os
 import random
 
 import cocotb
 from cocotb.triggers import Timer, with_timeout
 
-from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, CTRL_WEIGHT_LSB, State, ch_reg
+from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, CTRL_WEIGHT_LSB, Flag, State, ch_reg
 from fdm_env import RING_REGION, RING_STRIDE, FdmEnv, cfg_from_env, test_seed
 from fdm_model import FdmModel
 
 SEEDS = (9101, 9102, 9103, 9104, 9105, 9106)
+
+
+def seeds_from_env():
+    text = os.environ.get("FDM_CONTAIN_SEEDS", "").strip()
+    if not text:
+        return SEEDS
+    if "-" in text:
+        lo, hi = (int(v) for v in text.split("-"))
+        return tuple(range(lo, hi + 1))
+    return tuple(int(v) for v in text.split(","))
+
 IDLE_GAP = 40          # stream cycles; the violating sources close NO_TLAST packets with it
 RING_SPACING = 0x100   # each ring generation of a channel gets its own place (<= 16 slots)
 RESET_TIMEOUT_NS = 60_000
@@ -66,6 +81,7 @@ class Driver:
         self.base = 0
         self.ctrl = 0
         self.head = 0   # HEAD as last read
+        self.posted = {}   # ring index -> (addr, length) of a valid descriptor, this ring
 
     async def write(self, name, value):
         err = await self.env.reg_write(ch_reg(self.ch, name), value)
@@ -84,6 +100,7 @@ class Driver:
         self.log2 = rng.randint(1, 4)
         self.tail = 0
         self.head = 0
+        self.posted = {}
         await self.write("RING_BASE_LO", self.base & 0xFFFF_FFFF)
         await self.write("RING_BASE_HI", self.base >> 32)
         await self.write("RING_LOG2", self.log2)
@@ -139,9 +156,54 @@ class Driver:
             if valid:
                 self.allowed.add(self.ch, self.tail, addr, addr + length)
                 self.allowed.add(self.ch, self.tail, slot, slot + 16)
+                self.posted[self.tail] = (addr, length)
+            else:
+                self.posted.pop(self.tail, None)
             self.tail = (self.tail + 1) & 0xFFFF
         if count:
             await self.write("TAIL", self.tail)
+
+    def check_completed(self, index):
+        """HEAD passed `index`: its slot holds the record of the packet with the record's
+        time stamp, and the buffer that packet's bytes up to the buffer length, the rest
+        untouched."""
+        env, stats = self.env, self.stats
+        slot = self.base + 16 * (index % (1 << self.log2))
+        raw = env.mem.read(slot, 16)
+        ts = int.from_bytes(raw[0:8], "little")
+        where = f"ch{self.ch} ring index {index} (slot 0x{slot:x})"
+        if index not in self.posted:
+            stats["image_errors"].append(f"{where}: HEAD passed a descriptor the DMA may not own")
+            return
+        addr, length = self.posted[index]
+        packets = self.packets_by_ts()
+        pkt = packets.get(ts)
+        if pkt is None:
+            stats["image_errors"].append(f"{where}: record {raw.hex()} matches no packet")
+            return
+        n = min(len(pkt.data), length)
+        flags = pkt.flags | (Flag.TRUNC if len(pkt.data) > length else 0)
+        want = FdmModel.record_bytes(ts, n, flags)
+        if raw != want:
+            stats["image_errors"].append(f"{where}: record {raw.hex()}, expected {want.hex()}")
+        got = env.mem.read(addr, length)
+        want_buf = pkt.data[:n] + bytes(length - n)
+        if got != want_buf:
+            k = next(k for k in range(length) if got[k] != want_buf[k])
+            stats["image_errors"].append(
+                f"{where}: buffer byte 0x{addr + k:x} = 0x{got[k]:02x}, expected "
+                f"0x{want_buf[k]:02x} ({n} packet bytes in a {length}-byte buffer)")
+        stats["records_checked"] += 1
+        stats["bytes_checked"] += length + 16
+
+    def packets_by_ts(self):
+        """The input monitor's packets of this channel by first-beat time stamp."""
+        packets = self.env.monitors[self.ch].packets
+        index = self.stats["by_ts"].setdefault(self.ch, [0, {}])
+        for pkt in packets[index[0]:]:
+            index[1][pkt.ts] = pkt
+        index[0] = len(packets)
+        return index[1]
 
     async def soft_reset(self, stall=None):
         stall = bool(self.ctrl & CTRL_STALL) if stall is None else stall
@@ -172,7 +234,10 @@ class Driver:
             head = await self.read("HEAD")
             done = (head - self.head) & 0xFFFF
             if done:
-                self.allowed.complete(self.ch, [(self.head + k) & 0xFFFF for k in range(done)])
+                indices = [(self.head + k) & 0xFFFF for k in range(done)]
+                for index in indices:
+                    self.check_completed(index)
+                self.allowed.complete(self.ch, indices)
                 self.head = head
             size = 1 << self.log2
             if rng.random() < 0.01:
@@ -256,15 +321,18 @@ def bytes_changed_outside(env, allowed):
 async def containment(dut):
     cfg = cfg_from_env()
     bad_channels = (1, 4) if cfg.num_ch > 2 else (1,)
-    env = FdmEnv(dut, test_seed(SEEDS[0]), bad_channels=bad_channels, max_cycles=2_000_000)
+    seeds = seeds_from_env()
+    env = FdmEnv(dut, test_seed(seeds[0]), bad_channels=bad_channels,
+                 max_cycles=400_000 * len(seeds))
     env._on_packet = lambda ch, pkt: None   # expectations here are containment, not the model
     await env.start()
     for ch in bad_channels:
         env.model.reg_write(ch, "IDLE_GAP", IDLE_GAP)   # the input monitor closes NO_TLAST too
     allowed = Allowed(env.mem)
     env.mem.set_allowed(allowed.ranges)
-    stats = {"desc_faults": 0, "soft_resets": 0, "halts": 0, "overruns": 0, "rejects": []}
-    for seed in SEEDS:
+    stats = {"desc_faults": 0, "soft_resets": 0, "halts": 0, "overruns": 0, "rejects": [],
+             "image_errors": [], "records_checked": 0, "bytes_checked": 0, "by_ts": {}}
+    for seed in seeds:
         cocotb.log.info("containment phase seed=%d", seed)
         await phase(env, seed, allowed, stats)
     stream_faults = sum(1 for ch in bad_channels for p in env.monitors[ch].packets if p.flags)
@@ -275,18 +343,38 @@ async def containment(dut):
     rejects = sum(1 for slot, cycle in stats["rejects"]
                   if any(c > cycle for c in reads.get(slot, ())))   # fetched after posting
     outside = env.mem.outside + len(changed)
+    unmatched = env.mem.w_unmatched()
     # faults that reached the block; descriptor faults posted behind a halt never do
     faults = env.mem.fault_count + rejects + stats["overruns"] + stream_faults
     cocotb.log.info(
         "BENCH containment cfg=%s seeds=%d faults=%d bus_faults=%d rejects_fetched=%d "
         "overruns=%d stream_faults=%d desc_faults_posted=%d halts=%d soft_resets=%d "
-        "bytes_outside=%d", cfg.name, len(SEEDS), faults, env.mem.fault_count, rejects,
+        "bytes_outside=%d records_checked=%d bytes_checked=%d image_errors=%d "
+        "w_unmatched=%d", cfg.name, len(seeds), faults, env.mem.fault_count, rejects,
         stats["overruns"], stream_faults, stats["desc_faults"], stats["halts"],
-        stats["soft_resets"], outside)
+        stats["soft_resets"], outside, stats["records_checked"], stats["bytes_checked"],
+        len(stats["image_errors"]), len(unmatched))
     cocotb.log.info("bus faults by kind: %s", env.mem.faults)
+    if os.environ.get("FDM_CONTAIN_OUT"):   # for the summary of `make contain`
+        summary = {"seeds": len(seeds), "faults": faults, "bus_faults": env.mem.fault_count,
+                   "rejects_fetched": rejects, "overruns": stats["overruns"],
+                   "stream_faults": stream_faults, "halts": stats["halts"],
+                   "soft_resets": stats["soft_resets"], "bytes_outside": outside,
+                   "records_checked": stats["records_checked"],
+                   "bytes_checked": stats["bytes_checked"],
+                   "image_errors": len(stats["image_errors"]), "w_unmatched": len(unmatched),
+                   "axi_violations": len(env.mem.violations)}
+        with open(os.environ["FDM_CONTAIN_OUT"], "w") as out:
+            json.dump(summary, out)
+    for line in stats["image_errors"][:20] + unmatched:
+        cocotb.log.error("%s", line)
     assert not env.mem.violations, "AXI violations:\n" + "\n".join(env.mem.violations[:20])
+    assert not unmatched, "; ".join(unmatched)
     assert env.mem.outside == 0, f"{env.mem.outside} bytes written outside posted buffers " \
         f"and ring slots: {env.mem.outside_log[:10]}"
     assert not changed, f"{len(changed)} bytes changed outside anything posted, first at " \
         f"{changed[0]:#x}"
+    assert not stats["image_errors"], f"{len(stats['image_errors'])} records or buffers " \
+        f"differ from their packets, first: {stats['image_errors'][0]}"
     assert stats["halts"] and env.mem.fault_count, "stimulus: no fault reached the block"
+    assert stats["records_checked"], "stimulus: no completed packet to compare"
