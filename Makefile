@@ -5,7 +5,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-verilator lint-slang test elab synth clean
+.PHONY: all lint lint-verilator lint-slang test contain bench elab synth clean
 
 all: lint test elab
 
@@ -30,6 +30,18 @@ lint-slang:
 test:
 	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA \
 	  -n $(TEST_JOBS) --dist load --maxschedchunk 1 dv/tests
+
+# Outside CI: containment over CONTAIN_SEEDS ("a-b" or "a,b,c") per configuration, and
+# the limit sweeps of dv/tests/bench_limits.py; each prints BENCH lines.
+CONTAIN_SEEDS ?= 9201-9250
+SIM_EXTRA = PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA \
+	  -n $(TEST_JOBS) dv/tests/sim_extra.py
+
+contain:
+	CONTAIN_SEEDS=$(CONTAIN_SEEDS) $(SIM_EXTRA) -k contain; rc=$$?; cat $(BUILD)/contain_*.txt; exit $$rc
+
+bench:
+	$(SIM_EXTRA) -k bench; rc=$$?; cat $(BUILD)/bench_*.txt; exit $$rc
 
 elab:
 	@mkdir -p $(BUILD)

@@ -130,8 +130,9 @@ def skip_unless_selected(cfg, module, modules):
         pytest.skip(f"{module} applies to robot-{'/'.join(modules[module])} only")
 
 
-def run_module(runner, cfg, module, top, build_dir):
-    """Run one cocotb module on a built testbench; a failing cocotb test fails the item."""
+def run_module(runner, cfg, module, top, build_dir, env=None, test_dir=None):
+    """Run one cocotb module on a built testbench; a failing cocotb test fails the item.
+    env: more variables for the simulation; test_dir: its folder (default per module)."""
     for path in (str(DV), str(TESTS)):
         if path not in sys.path:
             sys.path.insert(0, path)
@@ -140,9 +141,9 @@ def run_module(runner, cfg, module, top, build_dir):
         hdl_toplevel=top,
         hdl_toplevel_lang="verilog",  # the runner knows it only after its own build()
         build_dir=build_dir,
-        test_dir=build_dir / module,
+        test_dir=test_dir or build_dir / module,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
-        extra_env={"FDM_CFG": cfg},
+        extra_env={"FDM_CFG": cfg, **(env or {})},
         timescale=("1ns", "1ps"),
     )
 
