@@ -26,11 +26,12 @@ async def throughput(dut):
     cocotb.log.info(
         "BENCH throughput cfg=%s packets=%d stall_cycles=%d dropped=%d truncated=%d "
         "w_util=%.3f offered=%.3f w_cycles=%d bursts=%d idle_between_bursts_mean=%.2f "
-        "idle_between_bursts_max=%d records=%d rec_latency_median=%s rec_latency_max=%s "
+        "idle_between_bursts_max=%d records=%d rec_latency_min=%s median=%s max=%s "
         "rec_latency_target=%d..%d",
         cfg.name, cfg.num_ch * PACKETS, sum(stalls.values()), dropped, truncated, w_util,
         offered_w_load(cfg, PACKET_BYTES), span, bursts, sum(gaps) / len(gaps) if gaps else 0.0,
-        max(gaps) if gaps else 0, len(lat), percentile(lat, 0.5) if lat else "n/a",
+        max(gaps) if gaps else 0, len(lat), lat[0] if lat else "n/a",
+        percentile(lat, 0.5) if lat else "n/a",
         lat[-1] if lat else "n/a", LATENCY_MIN, LATENCY_TARGET)
     for line in lat_errors[:20]:
         cocotb.log.error("%s", line)
@@ -65,8 +66,8 @@ async def latency_run(dut, seed, mem_args, label):
         bucket = value // 8 * 8
         hist[bucket] = hist.get(bucket, 0) + 1
     cocotb.log.info(
-        "BENCH latency cfg=%s awready=%s records=%d max=%d median=%d p99=%d target=%d..%d "
-        "hist=%s", cfg.name, label, len(lat), lat[-1], percentile(lat, 0.5),
+        "BENCH latency cfg=%s awready=%s records=%d min=%d max=%d median=%d p99=%d "
+        "target=%d..%d hist=%s", cfg.name, label, len(lat), lat[0], lat[-1], percentile(lat, 0.5),
         percentile(lat, 0.99), LATENCY_MIN, LATENCY_TARGET,
         ",".join(f"{k}-{k + 7}:{v}" for k, v in sorted(hist.items())))
     for line in errors[:20]:
