@@ -35,6 +35,8 @@ async def point(dut):
         "data_bursts": data_bursts,
         "packets": cfg.num_ch * packets,
         "max_in_flight": env.log.max_in_flight(),
+        # cycles AWVALID waited for AWREADY: AWs held back behind the memory's W backlog
+        "aw_wait_cycles": sum(aw["cycle"] - aw["cycle_valid"] for aw in env.mem.aw_log),
     }
     with open(os.environ["FDM_BENCH_OUT"], "w") as out:
         json.dump(result, out)

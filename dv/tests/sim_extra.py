@@ -4,15 +4,14 @@ Each prints one BENCH line per configuration and writes it to build/<run>_<cfg>.
 import json
 import os
 import sys
-from pathlib import Path
 
 import pytest
 
 from test_sim import DV, ROOT, build, cfgs, run_module
 
 sys.path.insert(0, str(DV))
-from fdm_cfg import CFGS, DEF_MAX_BURST  # noqa: E402
-from fdm_env import ACLK_NS, S_CLK_NS  # noqa: E402
+from fdm_cfg import CFGS, DEF_MAX_BURST
+from fdm_env import ACLK_NS, S_CLK_NS
 
 CONTAIN_CHUNK = 5          # seeds per simulation: memory and ring space start fresh
 FULL_BYTES = 1500
@@ -56,8 +55,9 @@ def test_contain(cfg):
                             "FDM_CONTAIN_OUT": str(out)})
         except SystemExit:
             failed.append(chunk[0])
-        if not out.is_file():
-            failed.append(chunk[0])
+        if not out.is_file():   # no summary: the run died before its end checks
+            if chunk[0] not in failed:
+                failed.append(chunk[0])
             continue
         for key, value in json.loads(out.read_text()).items():
             if isinstance(value, int):
@@ -201,17 +201,18 @@ def test_bench(cfg):
     bound_all = slot_bound(spec, spec.wr_slots, DEF_MAX_BURST)
     bound_usable = slot_bound(spec, usable, DEF_MAX_BURST)
 
-    tolerance, b_bound = {}, {}
+    tolerance, b_bound, at_full = {}, {}, {}
     for mb in (DEF_MAX_BURST, largest):
         tolerance[mb] = longest_b_latency(bench, mb)
         first = full if mb == DEF_MAX_BURST else next(
             (p["result"] for p in bench.points if p["result"] and p["args"].get("max_burst") == mb
-             and "s_clk_ns" not in p["args"]), None)
+             and p["args"].get("b_latency") == B_LATENCY and "s_clk_ns" not in p["args"]), None)
         if first:   # slots / (packets per cycle x writes per packet), bursts as measured
             bursts = first["data_bursts"] / first["packets"]
             b_bound[mb] = f"{spec.wr_slots * FULL_BYTES / (rate * (bursts + 1)):.0f}"
+            at_full[mb] = latency_figures(first)
         else:
-            b_bound[mb] = "n/a"
+            b_bound[mb] = at_full[mb] = "n/a"
 
     sat_text = ",".join(f"{sat[key]['w_util']:.3f}@B{key[0]}/{key[1]}B" if sat[key] else
                         f"n/a@B{key[0]}/{key[1]}B" for key in sat)
@@ -226,7 +227,8 @@ def test_bench(cfg):
         f"b_latency_tolerance={tolerance[DEF_MAX_BURST]}@{DEF_MAX_BURST}B,"
         f"{tolerance[largest]}@{largest}B "
         f"slot_bound={b_bound[DEF_MAX_BURST]}@{DEF_MAX_BURST}B,{b_bound[largest]}@{largest}B "
-        f"rec_latency_median/p99/max full_load={latency_figures(full)} "
+        f"rec_latency_median/p99/max full_load={at_full[DEF_MAX_BURST]}@{DEF_MAX_BURST}B,"
+        f"{at_full[largest]}@{largest}B "
         f"saturated={sat_lat} records={len(full['latencies'])} "
         f"full_load_w_util={full['w_util']:.3f} "
         f"full_load_lossless={not (full['stall_cycles'] or full['dropped'])}")
