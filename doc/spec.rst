@@ -618,18 +618,22 @@ lists tests; it records no results.
      - ``test_regmap.py``
    * - coalescing by count and by time, error bit, W1C, ``irq`` level
      - ``top_irq::count_threshold``, ``time_threshold_when_completions_stop``, ``count_and_time_together``, ``error_bit_w1c_and_level``, ``error_bit_on_short_halt``
-   * - throughput: all channels, 1,500-byte packets, 100-cycle B, no drop
+   * - throughput: all channels, 1,500-byte packets at a beat per stream cycle, 100-cycle
+       B: no stall cycle (TVALID high, TREADY low), drop or truncation; model match
      - ``top_bench::throughput``
-   * - record AW within 64 cycles of the packet's last B
-     - ``top_bench::latency``, ``latency_awready_backpressure``
+   * - every record matched to its packet; record AWVALID 1..64 cycles after the
+       packet's last data B
+     - ``top_bench::throughput``, ``latency``, ``latency_awready_backpressure``
    * - ``wb_rstn`` under traffic with the master checked; ``aresetn`` during a Wishbone cycle (R4)
      - ``top_reset::control_reset_under_traffic``, ``block_reset_during_wishbone_cycle``
    * - ``s_rstn[i]`` under traffic at the top level; other channels lose nothing (R3)
      - ``top_reset::stream_reset_under_traffic``; ``unit_pkt::frame_reset_discards_until_flush``
    * - soft reset with writes in flight mid-packet; poll and re-arm at once; no spurious interrupt (R15, R16, R17)
      - ``top_reset::soft_reset_with_writes_in_flight``
-   * - random fault injection on all channels: zero bytes outside posted buffers
-     - ``top_contain::containment``
+   * - random fault injection on all channels: zero bytes outside posted buffers; each
+       completed packet's record and buffer against its packet; no W beat without an AW
+     - ``top_contain::containment`` (6 seeds); ``make contain`` (50 seeds per
+       configuration)
    * - WRR share by weight; equal weights
      - ``top_arb::wrr_share_by_weight``, ``wrr_share_equal_weights``
    * - W streams granted bursts back to back
@@ -653,7 +657,31 @@ lists tests; it records no results.
    * - ``aresetn`` below the input rule (known issue)
      - ``top_resets_runt::short_block_reset_pulse``
 
-Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
+Every test's end check also fails on W beats left without an AW, or an AW left short
+of W beats.
+
+The target checks were each seen to fail on a deliberate test bug applied to a scratch
+copy of the RTL, never to the product (robot-min):
+
+==================================================== ================================== ===============================
+deliberate test bug (scratch copy)                   caught by                          check that fired
+==================================================== ================================== ===============================
+``fdm_burst``: ``used_d < 1``, one data write in     ``top_bench::throughput``          stall cycles
+flight
+``fdm_cpl``: a record read issued every 128 cycles   ``top_bench::throughput``,         record latency above 64
+only                                                 ``latency``,
+                                                     ``latency_awready_backpressure``
+``fdm_burst_size``: a packet's last burst (not its   ``top_contain::containment``       bytes outside posted buffers;
+first) one beat higher, past its buffer                                                 record and buffer compare
+``fdm_cpl``: record byte count + 1                   ``top_contain::containment``       record and buffer compare
+``fdm_burst_w``: the 100th record's last beat sent   ``top_bench::throughput``          W beat without an AW
+twice, the RTL's own W count check relaxed
+==================================================== ================================== ===============================
+
+``make contain`` (``CONTAIN_SEEDS``, default 50 seeds, five per simulation) and
+``make bench`` (limit sweeps, ``dv/tests/bench_limits.py``, one simulation per point)
+run outside CI through ``dv/tests/sim_extra.py``. Coverage, formal, mutant and
+synthesized-netlist runs have no make target yet.
 
 Cover points
 ~~~~~~~~~~~~

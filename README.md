@@ -70,6 +70,11 @@ make lint test elab
 - `make elab`: Yosys `read_slang` on both configurations; fails on any latch,
   combinational loop, undriven or multiply driven net.
 - `make synth`: synthesis of robot-main for ASAP7 and OpenSTA (outside CI).
+- `make contain`: the containment test over `CONTAIN_SEEDS` (default `9201-9250`, five
+  seeds per simulation) on each configuration; prints the faults injected, bytes written
+  outside posted buffers and ring slots, and records and buffers compared (outside CI).
+- `make bench`: limit sweeps of `dv/tests/bench_limits.py`, one simulation per point,
+  one `BENCH limits` line per configuration (outside CI, tens of minutes).
 
 Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` checks for them.
 
@@ -79,22 +84,38 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 
 | figure | robot-main | robot-min | target | measured by |
 |---|---|---|---|---|
-| packets dropped, all channels streaming 1,500-byte packets at a beat per stream cycle, 100-cycle B latency, 50 packets per channel | 0 of 400 | 0 of 100 | 0 | `make test` (`top_bench.throughput`) |
-| W-channel utilisation in that run | 0.810 | 0.405 | (offered 0.82 / 0.41) | `make test` (`top_bench.throughput`) |
+| stream cycles with TVALID high and TREADY low / packets dropped / truncated, all channels streaming 1,500-byte packets at a beat per stream cycle, 100-cycle B latency, 50 packets per channel | 0 / 0 of 400 / 0 | 0 / 0 of 100 / 0 | 0 | `make test` (`top_bench.throughput`) |
+| W-channel utilisation in that run, against the offered load (data and record beats) | 0.810 of 0.811 | 0.405 of 0.405 | - | `make test` (`top_bench.throughput`) |
 | idle W cycles between bursts in that run, mean / max | 3.07 / 46 | 38.3 / 104 | - | `make test` (`top_bench.throughput`) |
-| record AW after the packet's last data B, max cycles: full load / light load / light load with 50 % AWREADY back-pressure | 6 / 6 / 10 | 6 / 6 / 7 | <= 64 | `make test` (`top_bench.throughput`, `latency`, `latency_awready_backpressure`) |
-| bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 163 / 128 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
+| record AWVALID after the packet's last data B, min..max cycles, every record matched: full load / light load / light load with 50 % AWREADY back-pressure | 6..6 / 6..6 / 6..10 | 6..6 / 6..6 / 6..7 | 1..64 | `make test` (`top_bench.throughput`, `latency`, `latency_awready_backpressure`) |
+| bytes written outside posted buffers and ring slots under random fault injection / completed records and buffers differing from their packets (6 seeds; 163 / 128 faults reached the block; 122 / 74 packets compared) | 0 / 0 | 0 / 0 | 0 | `make test` (`top_contain.containment`) |
+| the same over 50 seeds (9201-9250; 1,408 / 1,183 faults reached the block; 1,050 / 859 packets compared) | 0 / 0 | 0 / 0 | 0 | `make contain` |
+| fraction of aclk cycles with a W handshake, streams offering 1.33 x the W raw rate, 1,500-byte packets: B latency 16 / 100 cycles, MAX_BURST 256 B / largest | 1.000, 1.000 / 1.000, 1.000 | 0.994, 0.969 / 0.575, 0.759 | - (limit 1.0) | `make bench` |
+| shortest packet with no loss, all channels at full rate, 100-cycle B latency, MAX_BURST 256 B: shortest / every length from | 240 / 368 B | 592 / 592 B | - (write-slot bound 160 B with all slots) | `make bench` |
+| longest B latency with no loss, 1,500-byte packets at full rate, 50 per channel: MAX_BURST 256 B / largest | 213 / 548 cycles | 152 / 221 cycles | - (write-slot bound 258 / 796 main, 258 / 433 min) | `make bench` |
+| record latency median / p99 / max, cycles: full load (1,500-byte packets at full rate, 100-cycle B), MAX_BURST 256 B / largest; streams at 1.33 x the W raw rate, 16-cycle B, 256 B / largest | 6/6/6, 6/11/91; 41/52/52, 130/351/363 | 6/6/6, 6/6/6; 6/6/6, 6/6/6 | <= 64 | `make bench` |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run | 7 min 48 s | | aim 10 min | `.ci/run` |
 | cells / area / fakeregfile_128x64 macros | 178,192 / 36,565 um^2 / 38 | not run | - | `make synth` |
 | worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.757 / +3.019 / +6.087 / +0.773 ns | not run | >= 0 | `make synth` |
 
 The benchmark lines are printed as `BENCH ...` and the synthesis summary as `SYNTH ...`;
-a benchmark that misses its target fails.
+a benchmark that misses its target fails. `make bench` figures are limits, not targets:
+a sweep point counts a loss on any stall cycle (stall policy, so the model stays exact)
+and fails only where memory or records differ from the model. The write-slot bounds
+count each write as holding its slot for the B latency alone; measured, a write holds it
+about 20 cycles longer plus its W beats, and writes in flight reach 14 of 16 slots (3 of 4 on
+robot-min), which is most of the gap.
 
 ## Known issues
 
 One line each: what, and why it stands.
+
+- Record latency passes 64 cycles on robot-main with MAX_BURST at its largest (2,048 B):
+  max 91 cycles at the throughput target's load and 100-cycle B latency, 363 with the
+  streams above the W channel's raw rate; at the reset value (256 B) the max is 6 and 52.
+  A record's AW queues behind the data AWs granted before it, and the memory takes AWs
+  only as fast as their W beats drain (`make bench`).
 
 - `top_resets_runt.short_block_reset_pulse` fails (XFAIL): an `aresetn` pulse of 0.5 ns,
   below the input rule of four `wb_clk` cycles, can reset the core without the stream
