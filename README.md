@@ -92,7 +92,7 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 | the same over 50 seeds (9201-9250; 1,408 / 1,183 faults reached the block; 1,050 / 859 packets compared) | 0 / 0 | 0 / 0 | 0 | `make contain` |
 | fraction of aclk cycles with a W handshake, streams offering 1.33 x the W raw rate, 1,500-byte packets: B latency 16 / 100 cycles, MAX_BURST 256 B / largest | 1.000, 1.000 / 1.000, 1.000 | 0.994, 0.969 / 0.575, 0.759 | - (limit 1.0) | `make bench` |
 | shortest packet with no loss, all channels at full rate, 100-cycle B latency, MAX_BURST 256 B: shortest / every length from | 240 / 368 B | 592 / 592 B | - (write-slot bound 160 B with all slots) | `make bench` |
-| longest B latency with no loss, 1,500-byte packets at full rate, 50 per channel: MAX_BURST 256 B / largest | 213 / 548 cycles | 152 / 221 cycles | - (write-slot bound 258 / 796 main, 258 / 433 min) | `make bench` |
+| longest B latency with no loss, 1,500-byte packets at full rate, 50 per channel: MAX_BURST 256 B / largest | 213 / 548 cycles | 156 / 225 cycles | - (write-slot bound 258 / 796 main, 258 / 433 min) | `make bench` |
 | record latency median / p99 / max, cycles: full load (1,500-byte packets at full rate, 100-cycle B), MAX_BURST 256 B / largest; streams at 1.33 x the W raw rate, 16-cycle B, 256 B / largest | 6/6/6, 6/11/91; 41/52/52, 130/351/363 | 6/6/6, 6/6/6; 6/6/6, 6/6/6 | <= 64 | `make bench` |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run | 7 min 48 s | | aim 10 min | `.ci/run` |
