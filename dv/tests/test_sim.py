@@ -149,20 +149,22 @@ def skip_unless_selected(cfg, module, modules):
         pytest.skip(f"{module} applies to robot-{'/'.join(modules[module])} only")
 
 
-def run_module(runner, cfg, module, top, build_dir, known=None):
+def run_module(runner, cfg, module, top, build_dir, known=None, env=None, test_dir=None):
     """Run one cocotb module on a built testbench; a failing cocotb test fails the item,
-    unless every failing one is a known-issue case of this configuration (XFAIL)."""
+    unless every failing one is a known-issue case of this configuration (XFAIL).
+    env: more variables for the simulation; test_dir: its folder (default per module)."""
     for path in (str(DV), str(TESTS)):
         if path not in sys.path:
             sys.path.insert(0, path)
+    test_dir = test_dir or build_dir / module
     if not known:
-        run_cocotb(runner, cfg, module, top, build_dir)
+        run_cocotb(runner, cfg, module, top, build_dir, env, test_dir)
         return
     known = {key.split(":")[-1]: why for key, why in known.items()
              if ":" not in key or key.split(":")[0] == cfg}
-    results = build_dir / module / "results.xml"
+    results = test_dir / "results.xml"
     try:
-        run_cocotb(runner, cfg, module, top, build_dir)
+        run_cocotb(runner, cfg, module, top, build_dir, env, test_dir)
     except SystemExit:
         pass                    # the runner exits on any failure; the results say which
     assert results.is_file(), f"{module}: no results file, the simulation did not run"
@@ -175,16 +177,16 @@ def run_module(runner, cfg, module, top, build_dir, known=None):
         pytest.xfail("; ".join(f"{case}: {known[case]}" for case in sorted(failed)))
 
 
-def run_cocotb(runner, cfg, module, top, build_dir):
+def run_cocotb(runner, cfg, module, top, build_dir, env, test_dir):
     runner.test(
         test_module=module,
         hdl_toplevel=top,
         hdl_toplevel_lang="verilog",  # the runner knows it only after its own build()
         build_dir=build_dir,
-        test_dir=build_dir / module,
-        results_xml=str(build_dir / module / "results.xml"),
+        test_dir=test_dir,
+        results_xml=str(test_dir / "results.xml"),
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
-        extra_env={"FDM_CFG": cfg},
+        extra_env={"FDM_CFG": cfg, **(env or {})},
         timescale=("1ns", "1ps"),
     )
 
