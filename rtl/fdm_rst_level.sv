@@ -24,4 +24,13 @@ module fdm_rst_level (
       .q_o   (up_o)
   );
 
+`ifndef SYNTHESIS
+  // Any reset pulse of the other domain gives a low level here, two edges later ...
+  a_catch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_n |-> ##2 !up_o);
+  // ... and the level rises only from a sample of the other domain out of reset.
+  a_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(up_o) |-> $past(held_n, 2));
+`endif
+
 endmodule

@@ -35,4 +35,21 @@ module fdm_rst_sync #(
     assign rst_no = sync_q;
   end
 
+`ifndef SYNTHESIS
+  // A pulse of any length clears sync_q; the output follows on an edge (SyncAssert) or at once.
+  if (SyncAssert) begin : gen_sync_assert_checks
+    a_catch :
+    assert property (@(posedge clk_i) !sync_q |-> ##2 !rst_no);
+  end else begin : gen_async_assert_checks
+    a_catch :
+    assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  end
+  // De-assertion is synchronous: rst_ni was high at the edge before sync_q rose. With
+  // SyncAssert a release already in the pipeline completes even if rst_ni falls again.
+  localparam int unsigned Lat = SyncAssert ? 2 : 0;
+
+  a_release :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, Lat + 1));
+`endif
+
 endmodule

@@ -24,4 +24,19 @@ module fdm_sync #(
 
   assign q_o = sync_q;
 
+`ifndef SYNTHESIS
+  logic [1:0] up_q;  // edges since the reset, saturating at two
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) up_q <= '0;
+    else if (up_q != 2'd2) up_q <= up_q + 1'b1;
+  end
+
+  a_reset_value :
+  assert property (@(posedge clk_i) !rst_ni |-> q_o == RstVal);
+  // Exactly two stages: the output is the input as sampled two edges ago.
+  a_two_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_q == 2'd2 |-> q_o == $past(d_i, 2));
+`endif
+
 endmodule
