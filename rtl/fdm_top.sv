@@ -54,12 +54,13 @@ module fdm_top
   // Resets: each domain resets only itself; other domains see it as a level.
   // ---------------------------------------------------------------------------
   logic             a_rst_n;  // core
-  logic             w_rst_n;  // control
+  logic             w_rst_n;  // control: registers, irq, Wishbone responses
+  logic             w_port_rst_n;  // control: Wishbone port and irq (wb_rstn at once)
+  logic             w_blk_rst_n;  // control: snapshot ends (block reset)
   logic [NumCh-1:0] s_blk_rst_n;  // stream i: crossing ends and counters (block reset)
   logic [NumCh-1:0] s_frm_rst_n;  // stream i: monitor, skid, packer framing
   logic             wb_up;  // core view: control domain out of reset
   logic [NumCh-1:0] s_up;  // core view: stream i framing out of reset
-  logic             core_up;  // control view: core out of reset
   logic [NumCh-1:0] s_up_wb;  // control view: s_rstn[i] high
 
   fdm_rst_sync u_a_rst_sync (
@@ -68,10 +69,31 @@ module fdm_top
       .rst_no(a_rst_n)
   );
 
-  fdm_rst_sync u_w_rst_sync (
+  // The Wishbone port is initialized at the first edge after wb_rstn. The register file
+  // and the snapshot ends assert on a wb_clk edge: the snapshot ends sample the registers
+  // and the registers sample the snapshots (reset-domain crossing both ways).
+  fdm_rst_sync u_w_port_rst_sync (
       .clk_i (wb_clk),
       .rst_ni(wb_rstn),
+      .rst_no(w_port_rst_n)
+  );
+
+  fdm_rst_sync #(
+      .SyncAssert(1'b1)
+  ) u_w_rst_sync (
+      .clk_i (wb_clk),
+      .rst_ni(w_port_rst_n),
       .rst_no(w_rst_n)
+  );
+
+  // wb_rstn leaves the snapshot ends alone, so reads after it return the last delivered
+  // core and stream state rather than reset values.
+  fdm_rst_sync #(
+      .SyncAssert(1'b1)
+  ) u_w_blk_rst_sync (
+      .clk_i (wb_clk),
+      .rst_ni(a_rst_n),
+      .rst_no(w_blk_rst_n)
   );
 
   // Levels come from the source domain's synchronized reset, not the pin, so one
@@ -81,13 +103,6 @@ module fdm_top
       .rst_ni    (a_rst_n),
       .src_rst_ni(w_rst_n),
       .up_o      (wb_up)
-  );
-
-  fdm_rst_level u_core_up (
-      .clk_i     (wb_clk),
-      .rst_ni    (w_rst_n),
-      .src_rst_ni(a_rst_n),
-      .up_o      (core_up)
   );
 
   for (genvar i = 0; i < NumCh; i++) begin : gen_s_rst
@@ -492,6 +507,7 @@ module fdm_top
   ) u_wb (
       .wb_clk_i    (wb_clk),
       .wb_rst_ni   (w_rst_n),
+      .port_rst_ni (w_port_rst_n),
       .wb_cyc_i    (wb_cyc),
       .wb_stb_i    (wb_stb),
       .wb_we_i     (wb_we),
@@ -503,7 +519,8 @@ module fdm_top
       .wb_err_o    (wb_err),
       .wb_stall_o  (wb_stall),
       .irq_o       (irq),
-      .core_up_i   (core_up),
+      .blk_rst_ni  (w_blk_rst_n),
+      .cnt_rst_ni  ({NumCh{w_blk_rst_n}}),
       .s_up_i      (s_up_wb),
       .aclk_i      (aclk),
       .a_rst_ni    (a_rst_n),

@@ -9,6 +9,7 @@ module fdm_wb
     input  logic                          wb_clk_i,
     /* verilator lint_off SYNCASYNCNET */  // synchronous use is only in disable iff
     input  logic                          wb_rst_ni,
+    input  logic                          port_rst_ni,   // wb_rstn at once: port and irq
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          wb_cyc_i,
     input  logic                          wb_stb_i,
@@ -21,7 +22,10 @@ module fdm_wb
     output logic                          wb_err_o,
     output logic                          wb_stall_o,
     output logic                          irq_o,
-    input  logic                          core_up_i,     // 0 while the core is in reset
+    /* verilator lint_off SYNCASYNCNET */  // also the core-down level of the pages
+    input  logic                          blk_rst_ni,    // block reset: snapshot ends
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic         [ Cfg.NumCh-1:0] cnt_rst_ni,    // block reset: counter ends
     input  logic         [ Cfg.NumCh-1:0] s_up_i,        // 0 while stream i is in reset
     // Core domain
     input  logic                          aclk_i,
@@ -61,12 +65,19 @@ module fdm_wb
   // master takes every response, so nothing ever waits: STALL is high only while
   // this domain is in reset (and the first cycle after it).
   // ---------------------------------------------------------------------------
-  logic                      stall_q;
+  // The port flops take wb_rstn at once (initialized by the next edge); the register
+  // file takes it on an edge two cycles later, as the control snapshots sample it. The
+  // register side has its own STALL copy, so no asynchronous reset reaches its write
+  // enables; a request it takes while the port is already in reset gets no response and
+  // is undone by the reset.
+  logic                      stall_q;  // port
+  logic                      reg_stall_q;  // register side
   logic                      ack_q;
   logic                      err_q;
   logic [        31:0]       rdata_q;
 
-  logic                      acc;
+  logic                      port_acc;  // accepted by the port: answered
+  logic                      acc;  // accepted by the register file
   logic                      aligned;
   logic                      glb_page;
   logic [PageBits-1:0]       ch_num;
@@ -85,7 +96,8 @@ module fdm_wb
   logic [   NumCh-1:0]       ch_cpl_irq;
   logic [   NumCh-1:0]       ch_err_irq;
 
-  assign acc      = wb_cyc_i && wb_stb_i && !stall_q;
+  assign port_acc = wb_cyc_i && wb_stb_i && !stall_q;
+  assign acc      = wb_cyc_i && wb_stb_i && !reg_stall_q;
   assign aligned  = (wb_adr_i[1:0] == 2'b00);
   assign glb_page = (wb_adr_i < ChBase);
   assign ch_num   = wb_adr_i[WbAddrBits-1:ChOffBits] - PageBits'(FirstChPage);
@@ -104,7 +116,7 @@ module fdm_wb
   logic         [TimePreBits-1:0] time_pre_q;
   logic         [TimePreBits-1:0] pre_count_q;
   logic                           tick_q;
-  logic                           irq_q;
+  logic                           irq_q;  // port
   fdm_glb_sts_t                   glb_sts;
 
   logic         [           31:0] irq_set;
@@ -164,11 +176,11 @@ module fdm_wb
       time_pre_q   <= '0;
       pre_count_q  <= '0;
       tick_q       <= 1'b0;
-      irq_q        <= 1'b0;
+      reg_stall_q  <= 1'b1;
     end else begin
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
-      irq_q        <= |(irq_status_d & irq_enable_d);
+      reg_stall_q  <= 1'b0;
       if (glb_wr && (wb_adr_i[GlbOffBits-1:0] == RegTimePre[GlbOffBits-1:0])) begin
         time_pre_q <= glb_merged[TimePreBits-1:0];
       end
@@ -193,7 +205,7 @@ module fdm_wb
       .src_rst_ni  (a_rst_ni),
       .src_data_i  (glb_i),
       .dst_clk_i   (wb_clk_i),
-      .dst_rst_ni  (wb_rst_ni),
+      .dst_rst_ni  (blk_rst_ni),
       .dst_data_o  (glb_sts),
       /* verilator lint_off PINCONNECTEMPTY */  // sticky levels, the pulse is not needed
       .dst_update_o()
@@ -211,7 +223,8 @@ module fdm_wb
     ) u_ch (
         .wb_clk_i    (wb_clk_i),
         .wb_rst_ni   (wb_rst_ni),
-        .core_up_i   (core_up_i),
+        .blk_rst_ni  (blk_rst_ni),
+        .cnt_rst_ni  (cnt_rst_ni[i]),
         .s_up_i      (s_up_i[i]),
         .acc_i       (ch_acc[i]),
         .we_i        (wb_we_i),
@@ -236,17 +249,21 @@ module fdm_wb
   // ---------------------------------------------------------------------------
   // Response: registered, one per accepted request
   // ---------------------------------------------------------------------------
-  always_ff @(posedge wb_clk_i or negedge wb_rst_ni) begin
-    if (!wb_rst_ni) begin
+  // STALL falls in the same edge as the register side's copy: wb_rst_ni is a flop of
+  // this clock here, not an asynchronous input.
+  always_ff @(posedge wb_clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
       stall_q <= 1'b1;
       ack_q   <= 1'b0;
       err_q   <= 1'b0;
       rdata_q <= '0;
+      irq_q   <= 1'b0;
     end else begin
-      stall_q <= 1'b0;
-      ack_q   <= acc && !err;
-      err_q   <= acc && err;
-      rdata_q <= (acc && !wb_we_i && !err) ? rdata : '0;
+      stall_q <= !wb_rst_ni;
+      ack_q   <= port_acc && !err;
+      err_q   <= port_acc && err;
+      rdata_q <= (port_acc && !wb_we_i && !err) ? rdata : '0;
+      irq_q   <= |(irq_status_d & irq_enable_d);
     end
   end
 
@@ -259,13 +276,22 @@ module fdm_wb
   a_ack_err_excl :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) !(wb_ack_o && wb_err_o));
   a_rsp_per_req :
-  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) acc |=> (wb_ack_o || wb_err_o));
+  assert property (@(posedge wb_clk_i) disable iff (!port_rst_ni)
+    port_acc |=> (wb_ack_o || wb_err_o));
   a_no_rsp_without_req :
-  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) !acc |=> !(wb_ack_o || wb_err_o));
+  assert property (@(posedge wb_clk_i) disable iff (!port_rst_ni)
+    !port_acc |=> !(wb_ack_o || wb_err_o));
+  // Out of reset the register file accepts exactly what the port accepts.
   a_no_accept_in_stall :
-  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) wb_stall_o |-> !acc);
+  assert property (@(posedge wb_clk_i) disable iff (!port_rst_ni || !wb_rst_ni)
+    wb_stall_o |-> !acc);
+  a_stall_copies :
+  assert property (@(posedge wb_clk_i) disable iff (!port_rst_ni || !wb_rst_ni)
+    stall_q == reg_stall_q);
+  a_port_first :
+  assert property (@(posedge wb_clk_i) !port_rst_ni |-> wb_stall_o && !wb_ack_o && !wb_err_o);
   a_irq_enabled :
-  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+  assert property (@(posedge wb_clk_i) disable iff (!port_rst_ni || !wb_rst_ni)
     irq_o == |(irq_status_q & irq_enable_q));
   a_irq_bits_valid :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)

@@ -9,7 +9,8 @@ module fdm_wb_ch
     // Control domain
     input  logic                        wb_clk_i,
     input  logic                        wb_rst_ni,
-    input  logic                        core_up_i,     // 0 while the core is in reset
+    input  logic                        blk_rst_ni,    // block reset of the snapshot ends
+    input  logic                        cnt_rst_ni,    // block reset of the counter end
     input  logic                        s_up_i,        // 0 while the stream domain is in reset
     input  logic                        acc_i,         // accepted request to this page
     input  logic                        we_i,
@@ -106,6 +107,11 @@ module fdm_wb_ch
   logic                           rebase;
   logic                           fresh;
   logic                           unreq_reset;  // a reset not requested here is not over
+  logic                           core_up;
+
+  // The snapshot ends take the block reset on a wb_clk edge, after the core and before it
+  // is released: as this domain sees it, the core is in reset while they are.
+  assign core_up        = blk_rst_ni;
 
   // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
   // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
@@ -119,7 +125,7 @@ module fdm_wb_ch
   // override a write in the same cycle. s_rstn reaches this domain 2-3 cycles late
   // (s_up_i); a write accepted before that is ordered before the reset and undone by
   // it, like any write just before a reset.
-  assign fresh          = core_up_i && s_up_i && (fresh_q == FreshBits'(FreshCount));
+  assign fresh          = core_up && s_up_i && (fresh_q == FreshBits'(FreshCount));
   assign unreq_reset    = !fresh || (sts.state == StDraining) || rst_done;
   assign sr_differs     = (sr_req_q != sts.sr_echo);
   assign sr_pending     = sr_differs || sr_wait_q || unreq_reset;
@@ -180,7 +186,7 @@ module fdm_wb_ch
   assign wr = acc_i && we_i && !err_o;
   // A request while one is pending is the same request; toggling again would cancel it.
   assign sr_request = wr && (off_i == ChCtrl) && wdata_i[CtrlSrBit] && wmask_i[CtrlSrBit] &&
-      !sr_pending && core_up_i;
+      !sr_pending && core_up;
 
   // ---------------------------------------------------------------------------
   // Register updates; core reset and soft-reset echo override the write
@@ -258,7 +264,7 @@ module fdm_wb_ch
       end
 
       // Core in reset: it will come up DISABLED with HEAD = 0 and the echo at 0.
-      if (!core_up_i) begin
+      if (!core_up) begin
         enable_q   <= 1'b0;
         sr_req_q   <= 1'b0;
         rst_seen_q <= 1'b0;
@@ -271,14 +277,14 @@ module fdm_wb_ch
   // ---------------------------------------------------------------------------
   // Control snapshot to the core (resampled continuously, latest wins)
   // ---------------------------------------------------------------------------
-  // enable and the request are gated with core_up: a snapshot captured in the cycle
-  // after core_up falls, before the registers clear, must not carry the old values.
+  // The source end is in reset while core_up is low, so no snapshot is launched between
+  // the core's reset and the clears it causes here.
   always_comb begin
     ctl           = CtlRst;
     ctl.valid     = 1'b1;
-    ctl.enable    = enable_q && core_up_i;
+    ctl.enable    = enable_q;
     ctl.stall     = stall_q;
-    ctl.sr_req    = sr_req_q && core_up_i;
+    ctl.sr_req    = sr_req_q;
     ctl.weight    = weight_q;
     ctl.ring_base = ring_base_full;
     ctl.ring_log2 = ring_log2_q;
@@ -293,7 +299,7 @@ module fdm_wb_ch
       .RstVal(CtlRst)
   ) u_ctl_sync (
       .src_clk_i   (wb_clk_i),
-      .src_rst_ni  (wb_rst_ni),
+      .src_rst_ni  (blk_rst_ni),
       .src_data_i  (ctl),
       .dst_clk_i   (aclk_i),
       .dst_rst_ni  (a_rst_ni),
@@ -332,7 +338,7 @@ module fdm_wb_ch
       .src_rst_ni  (a_rst_ni),
       .src_data_i  (sts_i),
       .dst_clk_i   (wb_clk_i),
-      .dst_rst_ni  (wb_rst_ni),
+      .dst_rst_ni  (blk_rst_ni),
       .dst_data_o  (sts),
       .dst_update_o(sts_update)
   );
@@ -342,7 +348,7 @@ module fdm_wb_ch
   always_ff @(posedge wb_clk_i or negedge wb_rst_ni) begin
     if (!wb_rst_ni) begin
       fresh_q <= '0;
-    end else if (!core_up_i || !s_up_i) begin
+    end else if (!core_up || !s_up_i) begin
       fresh_q <= '0;
     end else if (sts_update && (fresh_q != FreshBits'(FreshCount))) begin
       fresh_q <= fresh_q + 1'b1;
@@ -357,7 +363,7 @@ module fdm_wb_ch
       .src_rst_ni  (s_blk_rst_ni),
       .src_data_i  (cnt_i),
       .dst_clk_i   (wb_clk_i),
-      .dst_rst_ni  (wb_rst_ni),
+      .dst_rst_ni  (cnt_rst_ni),
       .dst_data_o  (cnt),
       /* verilator lint_off PINCONNECTEMPTY */  // values are read as levels
       .dst_update_o()
@@ -375,12 +381,12 @@ module fdm_wb_ch
       halt_seen_q <= 1'b0;
       err_irq_q   <= 1'b0;
     end else begin
-      if (!core_up_i) sts_valid_q <= 1'b0;
+      if (!core_up) sts_valid_q <= 1'b0;
       else if (sts_update) sts_valid_q <= 1'b1;
       // Every entry to HALTED flips halt_evt, so a halt shorter than one snapshot still
       // raises the error bit. The first snapshot after a reset only re-baselines.
       err_irq_q <= 1'b0;
-      if (!core_up_i) begin
+      if (!core_up) begin
         halt_seen_q <= 1'b0;
       end else if (sts_update && !sts_valid_q) begin
         halt_seen_q <= sts.halt_evt;
@@ -396,7 +402,7 @@ module fdm_wb_ch
   // Snapshots that are not yet fresh do not: HEAD moves only by completions or to 0
   // with DISABLED, so their differences are real completions (records that retire
   // while s_rstn drains the channel), and a rebase would drop them unsignalled.
-  assign rebase = !sts_valid_q || !core_up_i || sr_echo || rst_done || (sts.state == StDisabled);
+  assign rebase = !sts_valid_q || !core_up || sr_echo || rst_done || (sts.state == StDisabled);
 
   fdm_wb_irq u_irq (
       .clk_i      (wb_clk_i),
@@ -426,7 +432,7 @@ module fdm_wb_ch
     (ctl_o.max_beats != '0) && (32'(ctl_o.max_beats) <= MaxBeatsLim));
   // No second request toggle while one is outstanding.
   a_sr_one_toggle :
-  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) sr_pending && core_up_i |=> $stable(
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) sr_pending && core_up |=> $stable(
       sr_req_q
   ));
   a_sr_clears_enable :
@@ -439,7 +445,7 @@ module fdm_wb_ch
   ));
   a_core_down_clears :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
-    !core_up_i |=> !enable_q && !sr_req_q && (tail_q == '0) && disabled_q);
+    !core_up |=> !enable_q && !sr_req_q && (tail_q == '0) && disabled_q);
   // Enable and TAIL writes are refused while a soft reset is pending, and one that is
   // acknowledged is not undone by a clear in the same cycle.
   a_pending_refuses :
@@ -458,7 +464,7 @@ module fdm_wb_ch
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) 32'(fresh_q) <= FreshCount);
   a_fresh_clear :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
-    !core_up_i || !s_up_i |=> fresh_q == '0);
+    !core_up || !s_up_i |=> fresh_q == '0);
   a_ctl_fresh_max :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) 32'(ctl_loads_q) <= CtlFreshCount);
 
