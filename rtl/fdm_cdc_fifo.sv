@@ -143,6 +143,12 @@ module fdm_cdc_fifo
   assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni) !rd_clr_i |=> $onehot0(
       rd_gray_q ^ $past(rd_gray_q)
   ));
+  // First-edge rule: in its first edge out of reset neither side moves its crossing
+  // pointer (a reset that lands again right after a release then changes nothing).
+  a_wr_first_edge :
+  assert property (@(posedge wr_clk_i) $rose(wr_rst_ni) |=> wr_gray_q == '0);
+  a_rd_first_edge :
+  assert property (@(posedge rd_clk_i) $rose(rd_rst_ni) |=> rd_gray_q == '0);
   a_wr_gray_code :
   assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni) wr_gray_q == ptr_t'(gray_from_bin(
       GrayBits'(wr_bin_q)

@@ -112,6 +112,8 @@ module fdm_hs_sync #(
     src_launch |-> dst_ack_q == src_req_q);
   a_hold_only_on_launch :
   assert property (@(posedge src_clk_i) !src_launch |=> $stable(src_hold_q));
+  a_dst_first_edge :
+  assert property (@(posedge dst_clk_i) $rose(dst_rst_ni) |=> !dst_ack_q);
   a_no_launch_first_edges :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
     !src_up_q[SrcWait-1] |-> !src_launch);

@@ -588,6 +588,10 @@ module fdm_pktfifo
   default clocking @(posedge s_clk_i);
   endclocking
 
+  // First-edge rule: the crossing registers hold their reset values through the first
+  // edge after the block reset, so a reset landing again right after a release is unseen.
+  a_first_edge_quiet :
+  assert property (@(posedge s_clk_i) $rose(s_blk_rst_ni) |=> (s_pub_gray_q == '0) && !s_flush_q);
   a_pub_gray_step :
   assert property (disable iff (!s_blk_rst_ni) !s_flush_q |=> s_pub_one_step);
   a_pub_gray_code :

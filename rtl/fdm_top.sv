@@ -51,22 +51,31 @@ module fdm_top
   localparam int unsigned SlotBits = $clog2(Cfg.WrSlots + 1);
 
   // ---------------------------------------------------------------------------
-  // Resets: each domain resets only itself; other domains see it as a level.
+  // Resets. aresetn is a closed loop (fdm_rst_seq): every domain's block-reset group is
+  // seen in reset before the core leaves it. The other resets reach other domains as levels.
   // ---------------------------------------------------------------------------
-  logic             a_rst_n;  // core
+  logic             a_rst_n;  // core; request to the control domain's block-reset group
+  logic [NumCh-1:0] a_ch_rst_n;  // channel i: core FIFO half; request to stream i and counters
   logic             w_rst_n;  // control: registers, irq, Wishbone responses
   logic             w_port_rst_n;  // control: Wishbone port and irq (wb_rstn at once)
   logic             w_blk_rst_n;  // control: snapshot ends (block reset)
+  logic [NumCh-1:0] w_cnt_rst_n;  // control: counter end of channel i (block reset)
   logic [NumCh-1:0] s_blk_rst_n;  // stream i: crossing ends and counters (block reset)
   logic [NumCh-1:0] s_frm_rst_n;  // stream i: monitor, skid, packer framing
   logic             wb_up;  // core view: control domain out of reset
   logic [NumCh-1:0] s_up;  // core view: stream i framing out of reset
+  logic [NumCh-1:0] ch_up;  // core view: stream i framing up and channel i out of reset
   logic [NumCh-1:0] s_up_wb;  // control view: s_rstn[i] high
 
-  fdm_rst_sync u_a_rst_sync (
-      .clk_i (aclk),
-      .rst_ni(aresetn),
-      .rst_no(a_rst_n)
+  fdm_rst_seq #(
+      .NumCh(NumCh)
+  ) u_rst_seq (
+      .clk_i       (aclk),
+      .rst_ni      (aresetn),
+      .s_blk_rst_ni(s_blk_rst_n),
+      .w_blk_rst_ni(w_blk_rst_n),
+      .core_rst_no (a_rst_n),
+      .ch_rst_no   (a_ch_rst_n)
   );
 
   // The Wishbone port is initialized at the first edge after wb_rstn. The register file
@@ -112,8 +121,17 @@ module fdm_top
         .SyncAssert(1'b1)
     ) u_blk_rst_sync (
         .clk_i (s_clk[i]),
-        .rst_ni(a_rst_n),
+        .rst_ni(a_ch_rst_n[i]),
         .rst_no(s_blk_rst_n[i])
+    );
+
+    // The counter end resets with its source, from the same request.
+    fdm_rst_sync #(
+        .SyncAssert(1'b1)
+    ) u_w_cnt_rst_sync (
+        .clk_i (wb_clk),
+        .rst_ni(a_ch_rst_n[i]),
+        .rst_no(w_cnt_rst_n[i])
     );
 
     fdm_rst_sync #(
@@ -131,6 +149,10 @@ module fdm_top
         .src_rst_ni(s_frm_rst_n[i]),
         .up_o      (s_up[i])
     );
+
+    // A channel whose stream clock did not run through the block reset is still in it:
+    // to the core that is a framing reset (soft reset, enable refused).
+    assign ch_up[i] = s_up[i] && a_ch_rst_n[i];
 
     // The control domain takes the pin, for the earliest view; a runt it alone sees
     // only holds writes until a fresh status snapshot.
@@ -339,7 +361,7 @@ module fdm_top
         .s_idle_gap_o  (s_idle_gap),
         .s_flush_o     (s_flush),
         .aclk_i        (aclk),
-        .a_rst_ni      (a_rst_n),
+        .a_rst_ni      (a_ch_rst_n[i]),
         .ctl_run_i     (ch_run[i]),
         .ctl_stall_i   (ctl[i].stall),
         .ctl_runt_min_i(ctl[i].runt_min),
@@ -481,7 +503,7 @@ module fdm_top
       .rec_data_o    (rec_data),
       .ctl_i         (ctl),
       .wb_up_i       (wb_up),
-      .s_up_i        (s_up),
+      .s_up_i        (ch_up),
       .poison_valid_i(poison_valid),
       .poison_idx_i  (poison_idx),
       .poison_cause_i(poison_cause),
@@ -520,7 +542,7 @@ module fdm_top
       .wb_stall_o  (wb_stall),
       .irq_o       (irq),
       .blk_rst_ni  (w_blk_rst_n),
-      .cnt_rst_ni  ({NumCh{w_blk_rst_n}}),
+      .cnt_rst_ni  (w_cnt_rst_n),
       .s_up_i      (s_up_wb),
       .aclk_i      (aclk),
       .a_rst_ni    (a_rst_n),

@@ -46,7 +46,7 @@ module fdm_wb_ch
   localparam int unsigned CntAllBits = $bits(fdm_cnt_t);
   localparam int unsigned FreshCount = 2;  // status transfers until one sampled after a reset
   localparam int unsigned FreshBits = $clog2(FreshCount + 1);
-  localparam int unsigned CtlFreshCount = 3;  // control transfers, the same in the core
+  localparam int unsigned CtlFreshCount = 1;  // control transfers, the same in the core
   localparam int unsigned CtlFreshBits = $clog2(CtlFreshCount + 1);
 
   localparam fdm_ch_ctl_t CtlRst = '{
@@ -115,7 +115,7 @@ module fdm_wb_ch
 
   // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
   // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
-  assign rst_done       = sts_valid_q && (sts.rst_done != rst_seen_q);
+  assign rst_done       = core_up && sts_valid_q && (sts.rst_done != rst_seen_q);
 
   // CTRL.soft_reset reads 1 from the request until the cycle after the echo matches,
   // so enable and TAIL writes are refused until the echo's clears have been applied.
@@ -307,10 +307,9 @@ module fdm_wb_ch
       .dst_update_o(ctl_update)
   );
 
-  // After aresetn the first two transfers may predate the clears: the one held at the
-  // reset, and one captured on an acknowledge sent before the reset, at the first wb_clk
-  // edge after it, before core_up can fall. With aresetn held for its minimum width
-  // (longer than core_up takes to fall) the third was captured after the clears.
+  // The source end is reset with the block after the core, and the core leaves reset only
+  // once it has been seen in reset; its first launch after that follows the clears, so
+  // the first transfer after the core's reset is trusted.
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
       ctl_loads_q <= '0;
@@ -460,6 +459,12 @@ module fdm_wb_ch
   a_enable_write_kept :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     wr && (off_i == ChCtrl) && merged[CtrlEnableBit] && !sr_request |=> enable_q);
+  // While the core is in reset the snapshot ends show reset values: nothing compares
+  // them with what was seen before.
+  a_core_down_rebases :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) !core_up |-> rebase && !rst_done);
+  a_core_down_no_err_irq :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) !core_up |=> !err_irq_q);
   a_fresh_max :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) 32'(fresh_q) <= FreshCount);
   a_fresh_clear :

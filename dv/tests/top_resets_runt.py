@@ -1,5 +1,5 @@
-"""0.5 ns aresetn pulses: these drive aresetn below the input rule (low for at least four
-wb_clk cycles), kept to show what a runt block reset does. Helpers from top_resets."""
+"""0.5 ns aresetn pulses, shorter than one period of every clock: the block reset is a
+closed loop, so a runt pulse resets every domain. Helpers from top_resets."""
 import cocotb
 from cocotb.triggers import Timer
 
@@ -7,8 +7,6 @@ from fdm_cfg import CTRL_ENABLE, State
 from fdm_env import FdmEnv, test_seed
 from top_resets import (SHORT_PS, STATE_MASK, Findings, buffer_lengths, bus_starts,
                         check_clock_grid, pulse, report, send_plans)
-
-FDM_KNOWN_ISSUE = "aresetn shorter than the input rule (four wb_clk cycles)"
 
 
 @cocotb.test()
