@@ -242,3 +242,63 @@ plan. The changes made for them were reviewed in turn (rows R26-R30).
      - low
      - ``pk_commit`` and ``pk_nbytes`` rows rewritten.
      - ``doc/interfaces.rst``
+   * - R31
+     - ``aresetn`` 40 ns with ``s_clk`` at 20 MHz (or 0.5 ns at any rate): the core
+       leaves reset before the stream block reset asserts, decodes the old publish
+       pointer, then sees it drop to 0 in several bits (``a_pub_forward``).
+     - high
+     - Closed-loop block reset (``fdm_rst_seq``): the core and every FIFO core half
+       stay in reset until each stream block reset and the control snapshot ends have
+       been sampled low after the pulse. No width rule.
+     - ``top_resets_runt.short_block_reset_pulse``; ``fdm_rst_seq`` ``a_core_after_seen``, ``a_ch_with_core``
+   * - R32
+     - Control snapshots trusted from the third transfer after ``aresetn`` rests on
+       the pulse width; two resets 100 ns apart with an enable between are open.
+     - medium
+     - The control source end resets with the block after the core; the core trusts
+       the first transfer after its reset.
+     - ``top_resets.block_reset_min_width_at_8_phases``, ``top_resets_runt.short_block_reset_pulse``
+   * - R33
+     - Halted channel soft-reset, IRQ_STATUS cleared, ``aresetn`` at 40 offsets:
+       the error bit is set at 11; the status source resets under a capture and the
+       control side loads ``halt_evt`` 0 as a snapshot.
+     - medium
+     - ``fdm_hs_sync`` resets only its toggles; the held bundle changes only at a
+       launch, and a source launches only once its acknowledge synchronizer shows the
+       real acknowledge. Both ends of every instance reset on the same event.
+     - ``fdm_hs_sync`` ``a_hold_stable_at_load``, ``a_launch_acked`` (every instance, every test)
+   * - R34
+     - CNT_PROTO reads 5, 0, 5 across ``wb_rstn``; GLB_ERR, HEAD and STATUS read 0
+       after it although only ``aresetn`` clears them.
+     - medium
+     - Snapshot ends take only the block reset: reads after ``wb_rstn`` return the
+       last delivered value.
+     - not covered by a directed test in this branch
+   * - R35
+     - (proposal review) The clears the control domain makes while the core is in
+       reset must include its baselines: the snapshot ends' reset values would
+       otherwise raise the error bit, a completion interrupt and a false ``rst_done``.
+     - medium
+     - Every clear ``core_up`` gave is taken from ``w_blk_rst_n`` itself, ahead of the
+       compares.
+     - ``fdm_wb_ch`` ``a_core_down_rebases``, ``a_core_down_no_err_irq``
+   * - R36
+     - (proposal review) An enable written right after the snapshot ends are released
+       rides in the first trusted snapshot; ``need_low`` keeps the channel DISABLED.
+     - medium
+     - Freshness clears while ``w_blk_rst_n`` is low: enable and TAIL writes get ERR
+       until the second status transfer after it.
+     - ``fdm_wb_ch`` ``a_fresh_clear``; ``FdmEnv.start`` waits for soft_reset = 0
+   * - R37
+     - (proposal review) ``wb_rstn`` taken on an edge: the port ACKs for two edges
+       while RST_I is asserted (*Wishbone B4*, reset operation).
+     - low
+     - The port takes ``wb_rstn`` at once; the register file two edges later, with
+       its own STALL copy, so no asynchronous reset reaches its write enables.
+     - ``top_resets.short_control_reset_pulse``; ``fdm_wb`` ``a_stall_copies``, ``a_port_first``
+   * - R38
+     - A stream clock stopped during ``aresetn`` would hold the whole block in reset.
+     - medium
+     - After 4096 aclk cycles the core and control leave reset without it; that
+       channel stays in reset and reads as soft-reset until its clock runs.
+     - not covered by a test in this branch (``fdm_rst_seq`` ``c_late_channel`` cover)

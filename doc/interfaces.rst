@@ -22,26 +22,37 @@ Resets and domain levels (made in ``fdm_top``)
 ============== =========== ====================================================
 signal         domain      meaning
 ============== =========== ====================================================
-a_rst_n        aclk        core reset (``aresetn``)
-w_rst_n        wb_clk      control reset (``wb_rstn``)
-s_blk_rst_n[i] s_clk[i]    block reset in stream domain i: FIFO write half,
-                           token/status FIFO ends, snapshot ends, counters
+a_rst_n        aclk        core reset (``aresetn`` through ``fdm_rst_seq``)
+a_ch_rst_n[i]  aclk        channel i's FIFO core half; low longer for a stream
+                           clock that did not run through the block reset
+w_port_rst_n   wb_clk      Wishbone port and ``irq`` (``wb_rstn``, at once)
+w_rst_n        wb_clk      control registers (``wb_rstn``, on an edge)
+w_blk_rst_n    wb_clk      control snapshot ends (from ``a_rst_n``); low is also
+                           "core in reset": clear enable, TAIL, request, baselines
+w_cnt_rst_n[i] wb_clk      counter end of channel i (from ``a_ch_rst_n[i]``)
+s_blk_rst_n[i] s_clk[i]    block reset in stream domain i (from
+                           ``a_ch_rst_n[i]``): FIFO write half, token/status
+                           FIFO ends, snapshot ends, counters
 s_frm_rst_n[i] s_clk[i]    ``s_rstn[i]``: monitor, skid, packer framing only
 wb_up          aclk        0 while ``wb_rstn`` is low: soft reset of every channel
 s_up[i]        aclk        0 while the framing reset of stream i is on: soft reset
-                           of channel i
-core_up        wb_clk      0 while ``aresetn`` is low: clear enables, resend
+                           of channel i (also while ``a_ch_rst_n[i]`` is low)
 s_up_wb[i]     wb_clk      0 while ``s_rstn[i]`` is low: channel i's status is
                            not fresh (soft reset reads pending)
 ============== =========== ====================================================
 
-The four levels are ``fdm_rst_level``: an ``fdm_rst_sync`` clocked by the receiving
+``fdm_rst_seq`` holds ``a_rst_n`` and ``a_ch_rst_n`` low from any ``aresetn`` pulse
+until it has sampled ``w_blk_rst_n`` and every ``s_blk_rst_n[i]`` low (or, for a
+stream, 4096 aclk cycles have passed; that channel is released once its stream is
+seen in reset). The groups fed from it, and ``w_rst_n``, assert on an edge of their
+clock two edges after their source (``fdm_rst_sync`` with ``SyncAssert``).
+
+The three levels are ``fdm_rst_level``: an ``fdm_rst_sync`` clocked by the receiving
 domain, then an ``fdm_sync`` there, so both edges are synchronous and a pulse of any
 length gives a low level of at least one receiving cycle (low within two cycles of
 its source falling, high three to four cycles after it rises). The source is the
-other domain's synchronized reset (``w_rst_n``, ``a_rst_n``, ``s_frm_rst_n[i]``),
-except ``s_up_wb[i]``, which takes the ``s_rstn[i]`` pin. ``s_blk_rst_n[i]`` (from
-``a_rst_n``) and ``s_frm_rst_n[i]`` assert and de-assert on an ``s_clk[i]`` edge.
+other domain's synchronized reset (``w_rst_n``, ``s_frm_rst_n[i]``), except
+``s_up_wb[i]``, which takes the ``s_rstn[i]`` pin.
 
 Ingress to packet FIFO (stream domain, per channel)
 ---------------------------------------------------
@@ -204,14 +215,19 @@ way; ``cnt[i]`` (``fdm_cnt_t``) crosses from stream domain i. Values in
 ``ctl`` are already saturated (``max_beats`` in beats, 1..limit/B).
 
 ``ctl[i].valid`` is 1 in every snapshot the control domain sends. In the core it
-reads 0 in the reset value and until the third transfer after the core reset (the
-first two may have been captured before the control domain saw it); ``fdm_chctl``
-acts on enable and the soft-reset toggle only while it is 1, and a channel starts
-only once a valid snapshot has shown enable = 0. ``enable`` and ``sr_req`` are sent
-as 0 while ``core_up`` is low.
+reads 0 in the reset value and until the first transfer after the core reset (the
+control source end is reset with the block and launches only after the clears);
+``fdm_chctl`` acts on enable and the soft-reset toggle only while it is 1, and a
+channel starts only once a valid snapshot has shown enable = 0.
+
+Each ``fdm_hs_sync`` resets only its request and acknowledge toggles (and the
+destination copy, to the source's reset state); the held bundle changes only at a
+launch, and a source launches only once its acknowledge synchronizer holds the real
+acknowledge (third edge after its reset). Both ends of every instance reset on the
+same block-reset event; ``wb_rstn`` and ``s_rstn[i]`` reset none.
 
 In the control domain the status snapshot is *fresh* from the second
-``sts_update`` after its own reset, ``core_up`` and ``s_up_wb[i]`` are all high
+``sts_update`` after its own reset, ``w_blk_rst_n`` and ``s_up_wb[i]`` are all high
 (the first may have been captured before the reset). Until then, while it shows
 DRAINING, and in the cycle a ``rst_done`` toggle is applied, a soft reset is
 pending: CTRL.soft_reset reads 1 and enable = 1 and TAIL writes get ERR (ring

@@ -234,10 +234,10 @@ global error, core -> WB        handshake bundle, resampled      ``fdm_wb`` ``u_
 counters, stream -> WB          handshake bundle, resampled      ``fdm_wb_ch`` ``u_cnt_sync``
 soft-reset request / echo       toggle bits in the control and   ``fdm_wb_ch``, ``fdm_chctl``
                                 status snapshots
-reset de-assertion              ``fdm_rst_sync``                 ``fdm_top``
+block reset                     ``fdm_rst_seq`` closed loop,     ``fdm_top`` ``u_rst_seq``
+                                ``fdm_rst_sync`` per group
 reset levels into other         ``fdm_rst_level``: ``wb_up``,    ``fdm_top``
-domains                         ``s_up[i]``, ``core_up``,
-                                ``s_up_wb[i]``
+domains                         ``s_up[i]``, ``s_up_wb[i]``
 =============================== ================================ ============================
 
 Every crossing gray pointer is a source-domain register that moves by at most one
@@ -249,12 +249,60 @@ with an old ring base.
 Resets
 ~~~~~~
 
-All resets are active low. ``aclk`` and ``wb_clk`` logic resets asynchronously,
-de-asserted through ``fdm_rst_sync``. In a stream domain both groups (block and
-framing) assert and de-assert on an ``s_clk`` edge (``fdm_rst_sync`` with
-``SyncAssert``): each group keeps running while the other resets and samples its
-flops, TREADY among them, so an asynchronous assert there would be a reset-domain
-crossing.
+All resets are active low and de-assert through ``fdm_rst_sync``. A group whose
+neighbours in the same clock keep running and sample its flops asserts on an edge of
+that clock (``SyncAssert``), so no flop samples one that resets mid-cycle.
+
+================== ======== ========================== ======================================
+reset group        clock    asserts                    contents
+================== ======== ========================== ======================================
+``a_rst_n``        aclk     with ``aresetn``           fdm_desc, fdm_burst, fdm_cpl, control
+                                                       snapshot end
+``a_ch_rst_n[i]``  aclk     with ``aresetn``           core half of ``fdm_pktfifo`` i
+``s_blk_rst_n[i]`` s_clk[i] 2nd edge after             FIFO write half, token and status
+                            ``a_ch_rst_n[i]``          ends, snapshot end, counters; the open
+                                                       packet is discarded to its end
+``s_frm_rst_n[i]`` s_clk[i] 2nd edge after             monitor, skid, claim, packer framing
+                            ``s_rstn[i]``
+``w_port_rst_n``   wb_clk   with ``wb_rstn``           Wishbone port (STALL, ACK, ERR, DAT),
+                                                       ``irq``
+``w_rst_n``        wb_clk   2nd edge after the port    registers, coalescers, status tracking
+``w_blk_rst_n``    wb_clk   2nd edge after ``a_rst_n`` status and global ends, control
+                                                       source
+``w_cnt_rst_n[i]`` wb_clk   2nd edge after             counter end of channel i
+                            ``a_ch_rst_n[i]``
+================== ======== ========================== ======================================
+
+The block reset is a closed loop (``fdm_rst_seq``, aclk). Any ``aresetn`` pulse the
+cell library accepts clears ``a_rst_n`` and every ``a_ch_rst_n[i]``; they stay low
+until the sequencer has sampled ``w_blk_rst_n`` and each ``s_blk_rst_n[i]`` low after
+the pulse (two-flop syncs reset by the pulse), then rise in one aclk edge:
+
+::
+
+    aresetn          ~~\_/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+    a_rst_n,         ~~\________________________/~~~~~~~~~~~~~   aclk
+    a_ch_rst_n[i]
+    w_blk_rst_n      ~~~~~\______________________:___/~~~~~~~~   2nd wb_clk edge, 4th after
+    s_blk_rst_n[i]   ~~~~~~~~~\__________________:_____/~~~~~~   2nd s_clk edge, 4th after
+                               seen low ->     release
+
+So at every release both ends of every crossing are in reset, and no width rule
+applies. The core leaves reset at most two periods of the slowest stream clock or
+of ``wb_clk``, plus four aclk cycles, after the pulse; the streams four of their
+edges after that. A group released for one edge when a new pulse
+lands during its release changes no crossing register in that edge (asserted:
+``fdm_pktfifo`` ``a_first_edge_quiet``, ``fdm_cdc_fifo``, ``fdm_hs_sync``).
+
+Stream clocks run from 0 (stopped) to 200 MHz. A stream block reset not seen within
+4096 aclk cycles (8.2 us at 500 MHz: a clock slower than about 0.4 MHz, or stopped) is
+left behind: the core and control leave reset, and only that channel waits.
+``a_ch_rst_n[i]`` stays low, so its FIFO core half, stream block group and counter
+end stay in reset; the core treats it as under ``s_rstn[i]`` (DRAINING, soft reset
+pending, counters read 0). When the clock runs, the stream side takes the reset at
+its second edge (the synchronizer's first flops were cleared asynchronously), the
+sequencer releases the channel and it drains and flushes as after ``s_rstn[i]``.
+``aclk`` and ``wb_clk`` must run.
 
 .. list-table::
    :header-rows: 1
@@ -264,24 +312,32 @@ crossing.
      - resets
      - other domains see
    * - ``aresetn``
-     - core; in every stream domain (as ``s_blk_rst_n[i]``, from the core's
-       synchronized reset) the FIFO write half, token and status FIFO ends, snapshot
-       ends and counters; the open packet is discarded to its end
-     - control: ``core_up`` low clears enable, TAIL and the soft-reset request, makes
-       the ring registers writable and re-baselines the coalescer; an accepted
-       Wishbone cycle still completes
+     - every block-reset group above: core, FIFO core halves, stream blocks,
+       control snapshot and counter ends
+     - control: ``w_blk_rst_n`` low clears enable, TAIL and the soft-reset request,
+       makes the ring registers writable and re-baselines status, coalescer and
+       error bit; the registers keep their values; an accepted Wishbone cycle
+       completes
    * - ``wb_rstn``
-     - control domain only: registers to reset values, ``irq`` low, STALL high
+     - control port at once (STALL high, no ACK, ``irq`` low), then the registers
+       to reset values; the snapshot ends are kept
      - core: ``wb_up`` low is a soft reset of every channel
    * - ``s_rstn[i]``
      - channel i's monitor, skid, claim and packer framing only
      - core: ``s_up[i]`` low is a soft reset of channel i; control: soft reset
        pending
 
-Another domain sees a reset as a level (``fdm_rst_level``): a reset synchronizer
-clocked by the receiving domain catches a pulse of any length, and a two-flop
-sync after it makes both edges synchronous. The level is taken from the source
-domain's synchronized reset (``a_rst_n``, ``w_rst_n``, ``s_frm_rst_n[i]``), so one
+After ``wb_rstn`` STATUS, ERR_INDEX, HEAD, the counters and GLB_ERR read the value
+last delivered: a snapshot is at most 3 source plus 6 ``wb_clk`` cycles old (status
+about 66 ns at 500/100 MHz; counters about 360 ns at a 10 MHz stream clock). After
+``aresetn`` the snapshot ends hold their reset values, which are the core's and
+stream's reset state, until the first transfers arrive. A request the register file
+takes after the port has entered reset gets no response and is undone by the reset.
+
+Another domain sees ``wb_rstn`` or ``s_rstn[i]`` as a level (``fdm_rst_level``): a
+reset synchronizer clocked by the receiving domain catches a pulse of any length,
+and a two-flop sync after it makes both edges synchronous. The level is taken from
+the source domain's synchronized reset (``w_rst_n``, ``s_frm_rst_n[i]``), so one
 synchronizer decides whether a runt pulse happened and the core drains exactly for
 the framing resets the stream side took. The control domain takes ``s_rstn[i]``
 from the pin, for the earliest view.
@@ -293,16 +349,15 @@ a requested soft reset. After ``s_rstn[i]`` the stream side drops every packet (
 running, drop policy, whatever CTRL says) until that flush reaches it, so the rest
 of a cut packet never frames as a new one (``fdm_pktfifo``).
 
-After ``aresetn`` the first control snapshots the core receives may predate the
-control domain's clears; the core trusts them (``valid``) from the third transfer
-after its reset, and until then neither enable nor the soft-reset toggle acts; a
-channel starts only after a trusted snapshot with enable low (``need_low``).
+The control source end is reset with the block after the core and launches only
+after the clears, so the core trusts control snapshots (``valid``) from the first
+transfer after its reset; until then neither enable nor the soft-reset toggle acts,
+and a channel starts only after a trusted snapshot with enable low (``need_low``).
 
-Input rules: clocks run during and after every reset; ``aresetn`` is held low for
-at least four ``wb_clk`` cycles (longer than ``core_up`` takes to fall, so the
-trusted snapshots were captured after the clears); ``s_rstn[i]`` and ``wb_rstn`` may
-be of any width the cell library accepts. The stream source is reset with
-``s_rstn[i]``; TREADY is a flop that is low in reset.
+Input rules: ``aclk`` and ``wb_clk`` run during and after every reset; ``aresetn`` is
+asserted at power-up; ``aresetn``, ``s_rstn[i]`` and ``wb_rstn`` may be of any width
+the cell library accepts. The stream source is reset with ``s_rstn[i]``; TREADY is a
+flop that is low in reset.
 
 Descriptors and completion records
 ----------------------------------
@@ -528,7 +583,7 @@ ERR, with no effect:
 
 A soft reset is pending, and CTRL.soft_reset reads 1, from the request until the
 cycle after its echo, and also for resets the control domain did not request: from
-its own reset, ``core_up`` low or ``s_rstn[i]`` low until the second status
+its own reset, ``w_blk_rst_n`` low or ``s_rstn[i]`` low until the second status
 snapshot after them (the first may have been captured before), then while that
 snapshot shows DRAINING, and in the cycle ``rst_done`` is applied. Writes then would
 be undone when the drain ends. ``s_rstn[i]`` reaches the control domain two to

@@ -40,8 +40,11 @@ slave holds the registers.
   DECERR halts only that channel, with its cause and ring index.
 - Wishbone B4 pipelined slave: enables, soft reset that drains in-flight writes, error
   causes, counters, interrupt coalescing by count and by time.
-- Resets per domain; another domain sees each as a synchronized level that no pulse
-  escapes, and writes that a reset would undo get ERR while it is pending.
+- Closed-loop block reset: any `aresetn` pulse holds the core until every stream domain
+  and the control domain have been seen in reset, so no width rule; a stopped stream
+  clock costs only its own channel. The other resets reach other domains as synchronized
+  levels that no pulse escapes, and writes that a reset would undo get ERR while it is
+  pending.
 
 | configuration | channels | data | address | FIFO / channel | writes in flight |
 |---|---|---|---|---|---|
@@ -96,15 +99,10 @@ a benchmark that misses its target fails.
 
 One line each: what, and why it stands.
 
-- `top_resets_runt.short_block_reset_pulse` fails (XFAIL): an `aresetn` pulse of 0.5 ns,
-  below the input rule of four `wb_clk` cycles, can reset the core without the stream
-  side's block reset overlapping it, and a FIFO pointer assertion fires; within the rule
-  (`top_resets.block_reset_min_width_at_8_phases`) it passes.
-- After `aresetn` the core trusts control snapshots from the third transfer on; that
-  they were captured after the control domain's clears rests on the `aresetn` input
-  rule's timing, not on a handshake, and a second reset within about 100 ns with a
-  software enable in between is not covered by any test.
-
+- Not exercised by any test in the suite: a stream clock stopped (or slower than
+  about 0.4 MHz) during `aresetn`, which leaves that channel in reset until the clock
+  runs; stream clocks slower than 77 MHz; two `aresetn` pulses about 100 ns apart with
+  an enable written between them.
 - Timing is met before placement only: `make synth` times the synthesized netlist with
   ideal clocks and no wire load (aclk +0.757 ns at 21 logic levels); placement,
   routing, hold, the fast corner and recovery/removal were not run, robot-min was not
