@@ -216,8 +216,8 @@ plan. The changes made for them were reviewed in turn (rows R26-R30).
      - medium
      - Trust from the third transfer after the core's reset, enable and request
        sent as 0 while ``core_up`` is low, and an input rule: ``aresetn`` low for at
-       least four ``wb_clk`` cycles.
-     - ``top_resets.block_reset_min_width_at_8_phases``; ``top_resets_runt.short_block_reset_pulse`` (below the input rule: fails, listed); ``top_cases.block_reset_*``
+       least four ``wb_clk`` cycles. Replaced by the closed-loop block reset (R31, R32).
+     - ``top_resets.block_reset_min_width_at_8_phases``; ``top_resets_runt.short_block_reset_pulse``; ``top_cases.block_reset_*``
    * - R27
      - The stale snapshot's soft-reset toggle differs from the core's reset echo:
        a drain nobody requested after ``aresetn``.

@@ -703,9 +703,9 @@ lists tests; it records no results.
      - ``top_cases::runt_min_above_buffer_length``, ``runt_min_above_buffer_length_127``
    * - resets the control domain did not request: pending, no write undone, coalescer (R20)
      - ``top_resets::stream_reset_at_head_20_tail_24``, ``writes_right_after_control_reset``, ``tail_writes_across_stream_reset``
-   * - short ``s_rstn`` and ``wb_rstn`` pulses; ``s_rstn`` at 16 phases; ``aresetn`` at its minimum width at 8 phases (R21, R26, R28)
+   * - short ``s_rstn`` and ``wb_rstn`` pulses; ``s_rstn`` at 16 phases; ``aresetn`` of four ``wb_clk`` cycles at 8 phases (R21, R26, R28)
      - ``top_resets::short_stream_reset_pulse``, ``short_control_reset_pulse``, ``stream_reset_fall_at_16_phases``, ``block_reset_min_width_at_8_phases``
-   * - ``aresetn`` below the input rule (known issue)
+   * - 0.5 ns ``aresetn`` across and between clock edges (R31, R32)
      - ``top_resets_runt::short_block_reset_pulse``
 
 Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
