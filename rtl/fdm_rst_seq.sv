@@ -15,7 +15,7 @@ module fdm_rst_seq #(
   localparam int unsigned WaitBits = $clog2(TimeoutCycles + 1);
 
   logic                pin_rst_n;
-  logic [   NumCh-1:0] s_view;  // 0: stream i's block reset sampled low since this pulse
+  logic [   NumCh-1:0] s_view;  // stream block resets as sampled here; reset to 1 by the pulse
   logic                w_view;
   logic [   NumCh-1:0] s_seen_q;
   logic                w_seen_q;
