@@ -15,6 +15,7 @@ filesets:
       - rtl/fdm_sync.sv
       - rtl/fdm_rst_sync.sv
       - rtl/fdm_rst_level.sv
+      - rtl/fdm_rst_seq.sv
       - rtl/fdm_hs_sync.sv
       - rtl/fdm_skid.sv
       - rtl/fdm_fifo.sv

@@ -13,9 +13,6 @@ from fdm_cfg import CTRL_ENABLE, State, ch_reg
 from fdm_env import FdmEnv, test_seed
 from top_ingress import withdraw_from
 
-FDM_KNOWN_ISSUE_CASES = {
-    "reads_right_after_control_reset": "reads after wb_rstn return reset values of core-side state",
-}
 
 # aclk cycles from a reset input changing to the core acting on it (two-flop synchronizer,
 # the state register and the four cycles DRAINING gives the units to see it)

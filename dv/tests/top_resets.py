@@ -11,11 +11,6 @@ from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, CTRL_WEIGHT_LSB, S
 from fdm_env import ACLK_NS, S_CLK_NS, WB_CLK_NS, FdmEnv, cfg_from_env, test_seed
 from fdm_irq_model import ERR_LSB
 
-FDM_KNOWN_ISSUE_CASES = {
-    "no_error_interrupt_from_block_reset": "aresetn can raise a false error interrupt",
-    "block_reset_40ns_slow_stream_clock_at_8_phases": "a slow stream domain can miss a short aresetn",
-    "block_reset_with_10mhz_stream_clock": "the same, at 10 MHz",
-}
 
 WB_PS = int(WB_CLK_NS * 1000)
 SHORT_PS = 500                   # shorter than one period of every clock
