@@ -103,7 +103,7 @@ Units
      - domain
      - job
    * - ingress
-     - ``fdm_ingress``, ``fdm_skid``
+     - ``fdm_ingress``, ``fdm_ingress_mon``, ``fdm_skid``
      - stream
      - raw-bus monitor, registered skid on TREADY, token claim, drop/stall policy,
        truncation, runt and idle close, byte packing, counters

@@ -8,6 +8,7 @@ rtl/fdm_skid.sv
 rtl/fdm_fifo.sv
 rtl/fdm_ram_1r1w.sv
 rtl/fdm_cdc_fifo.sv
+rtl/fdm_ingress_mon.sv
 rtl/fdm_ingress.sv
 rtl/fdm_pktfifo.sv
 rtl/fdm_desc.sv

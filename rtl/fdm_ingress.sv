@@ -63,57 +63,38 @@ module fdm_ingress
     logic [TsBits-1:0]        ts;           // ts_i at this beat's handshake
   } ing_entry_t;
 
-  // A hole in TKEEP: a zero byte lane with kept lanes on both sides.
-  function automatic logic keep_has_hole(logic [StreamBytes-1:0] keep);
-    logic seen_one;
-    logic seen_gap;
-    logic hole;
-    seen_one = 1'b0;
-    seen_gap = 1'b0;
-    hole     = 1'b0;
-    for (int j = 0; j < StreamBytes; j++) begin
-      if (keep[j]) begin
-        hole     = hole || seen_gap;
-        seen_one = 1'b1;
-      end else begin
-        seen_gap = seen_gap || seen_one;
-      end
-    end
-    return hole;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Raw-bus monitor, idle-gap close and byte packing (before the skid)
   // ---------------------------------------------------------------------------
-  logic                         tready;
-  logic                         raw_hs;
-  logic                         wait_q;  // TVALID high with TREADY low last cycle
-  logic       [           31:0] wait_data_q;
-  logic       [StreamBytes-1:0] wait_keep_q;
-  logic                         wait_last_q;
-  logic                         proto_now;
-  logic                         proto_pend_q;  // PROTO not yet attached to a beat
-  logic                         keep_err;
-  logic                         raw_open_q;  // a beat without TLAST was accepted
-  logic       [    GapBits-1:0] gap_q;  // IDLE_GAP latched at the first beat
-  logic       [    GapBits-1:0] idle_left_q;  // TVALID-low cycles left before the close
-  logic                         idle_fire;
-  logic                         close_pend_q;  // close decided, waiting for skid room
-  logic                         close_proto_q;
-  logic       [           31:0] pack_data;
-  logic       [     NbBits-1:0] pack_nbytes;
-  logic                         skid_in_valid;
-  ing_entry_t                   skid_in;
+  logic                     tready;
+  logic                     raw_hs;
+  logic                     proto;  // PROTO for the beat handed over or the close
+  logic                     keep_err;
+  logic                     raw_open_q;  // a beat without TLAST was accepted
+  logic       [GapBits-1:0] gap_q;  // IDLE_GAP latched at the first beat
+  logic       [GapBits-1:0] idle_left_q;  // TVALID-low cycles left before the close
+  logic                     idle_fire;
+  logic                     close_pend_q;  // close decided, waiting for skid room
+  logic                     close_proto_q;
+  logic       [       31:0] pack_data;
+  logic       [ NbBits-1:0] pack_nbytes;
+  logic                     skid_in_valid;
+  ing_entry_t               skid_in;
 
   assign raw_hs = s_axis_tvalid_i && tready;
 
-  assign proto_now = wait_q && (!s_axis_tvalid_i ||
-                                (s_axis_tdata_i != wait_data_q) ||
-                                (s_axis_tkeep_i != wait_keep_q) ||
-                                (s_axis_tlast_i != wait_last_q));
-
-  // Non-final beat: empty or with a hole. Final beat: a hole (empty just ends the packet).
-  assign keep_err = (!s_axis_tlast_i && (s_axis_tkeep_i == '0)) || keep_has_hole(s_axis_tkeep_i);
+  fdm_ingress_mon u_mon (
+      .clk_i     (s_clk_i),
+      .rst_ni    (s_frm_rst_ni),
+      .tdata_i   (s_axis_tdata_i),
+      .tkeep_i   (s_axis_tkeep_i),
+      .tlast_i   (s_axis_tlast_i),
+      .tvalid_i  (s_axis_tvalid_i),
+      .tready_i  (tready),
+      .close_i   (idle_fire),
+      .proto_o   (proto),
+      .keep_err_o(keep_err)
+  );
 
   // Only TVALID-low cycles of an open packet count; the check is off at IDLE_GAP = 0.
   assign idle_fire = raw_open_q && !s_axis_tvalid_i && (gap_q != '0) &&
@@ -135,14 +116,14 @@ module fdm_ingress
     skid_in.beat     = s_axis_tvalid_i;
     skid_in.first    = !raw_open_q;
     skid_in.last     = s_axis_tlast_i;
-    skid_in.proto    = proto_pend_q || proto_now;
+    skid_in.proto    = proto;
     skid_in.keep_err = keep_err;
     skid_in.nbytes   = pack_nbytes;
     skid_in.data     = pack_data;
     skid_in.ts       = ts_i;
     if (idle_fire) begin  // TVALID is low: the close goes alone
       skid_in.close       = 1'b1;
-      skid_in.close_proto = proto_pend_q || proto_now;
+      skid_in.close_proto = proto;
     end else if (close_pend_q) begin
       skid_in.close       = 1'b1;
       skid_in.close_proto = close_proto_q;
@@ -153,21 +134,12 @@ module fdm_ingress
 
   always_ff @(posedge s_clk_i or negedge s_frm_rst_ni) begin
     if (!s_frm_rst_ni) begin
-      wait_q        <= 1'b0;
-      proto_pend_q  <= 1'b0;
       raw_open_q    <= 1'b0;
       gap_q         <= '0;
       idle_left_q   <= '0;
       close_pend_q  <= 1'b0;
       close_proto_q <= 1'b0;
     end else begin
-      wait_q <= s_axis_tvalid_i && !tready;
-      // A handshake carries pending PROTO with its beat; a close takes it for its packet.
-      if (raw_hs || idle_fire) begin
-        proto_pend_q <= 1'b0;
-      end else if (proto_now) begin
-        proto_pend_q <= 1'b1;
-      end
       if (raw_hs) begin
         raw_open_q <= !s_axis_tlast_i;
       end else if (idle_fire) begin
@@ -183,18 +155,11 @@ module fdm_ingress
       end
       if (idle_fire && !tready) begin
         close_pend_q  <= 1'b1;
-        close_proto_q <= proto_pend_q || proto_now;
+        close_proto_q <= proto;
       end else if (tready) begin
         close_pend_q <= 1'b0;
       end
     end
-  end
-
-  // Compared only in the cycle after a wait, so no reset is needed.
-  always_ff @(posedge s_clk_i) begin
-    wait_data_q <= s_axis_tdata_i;
-    wait_keep_q <= s_axis_tkeep_i;
-    wait_last_q <= s_axis_tlast_i;
   end
 
   // ---------------------------------------------------------------------------

@@ -9,7 +9,8 @@ from test_sim import (BUILD_ARGS, DV, ROOT, build_model, discover_modules, file_
 UNIT_TOPS = {"unit_pkt": "fdm_pkt_tb"}  # module -> testbench top
 # RTL each unit testbench compiles, taken in rtl/fdm.f order, so it builds apart from the other units
 UNIT_RTL = {"fdm_pkt_tb": {"fdm_pkg", "fdm_sync", "fdm_rst_sync", "fdm_hs_sync", "fdm_skid",
-                           "fdm_fifo", "fdm_ram_1r1w", "fdm_cdc_fifo", "fdm_ingress", "fdm_pktfifo"}}
+                           "fdm_fifo", "fdm_ram_1r1w", "fdm_cdc_fifo", "fdm_ingress_mon", "fdm_ingress",
+                           "fdm_pktfifo"}}
 
 
 MODULES = discover_modules("unit_")
