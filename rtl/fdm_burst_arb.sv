@@ -118,6 +118,51 @@ module fdm_burst_arb #(
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     int'(turn_q) < NumCh && int'(fill_q) < NumCh);
 
+  // A turn owner that requests keeps the turn for WEIGHT grants, then passes it on.
+  a_turn_weight :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    gnt_valid_o && turn_req && (done_q + 1'b1 < turn_weight) |=> turn_q == $past(
+      turn_q
+  ));
+  a_turn_order :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    gnt_valid_o && turn_req && (done_q + 1'b1 >= turn_weight) |=> turn_q == $past(
+      next_ch(turn_q)
+  ));
+
+  // Bounded wait: a channel that keeps requesting is granted within the other channels'
+  // weights plus NumCh - 1 enabled cycles. A weight change restarts the count.
+  logic [NumCh-1:0][WeightBits-1:0] weight_q;
+  logic [NumCh-1:0][7:0] wait_q;
+  int unsigned wait_bound[NumCh];
+
+  always_comb begin
+    for (int c = 0; c < NumCh; c++) begin
+      wait_bound[c] = NumCh - 2;
+      for (int j = 0; j < NumCh; j++) begin
+        if (j != c) wait_bound[c] += (weight_i[j] == '0) ? 1 : int'(weight_i[j]);
+      end
+    end
+  end
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      weight_q <= '0;
+      wait_q   <= '0;
+    end else begin
+      weight_q <= weight_i;
+      for (int c = 0; c < NumCh; c++) begin
+        if (!req_i[c] || gnt_o[c] || weight_i != weight_q) wait_q[c] <= '0;
+        else if (en_i) wait_q[c] <= wait_q[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCh; c++) begin : gen_wait_check
+    a_wait_bound :
+    assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(wait_q[c]) <= wait_bound[c]);
+  end
+
   c_fill_grant :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) gnt_valid_o && !turn_req && turn_busy);
 `endif

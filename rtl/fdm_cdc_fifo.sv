@@ -128,6 +128,13 @@ module fdm_cdc_fifo
   end
 
 `ifndef SYNTHESIS
+  // True occupancy from both source registers, for the checks only; both sides must be
+  // out of reset and clear, so a flush or a reset of either side suspends the checks.
+  ptr_t occupancy;
+  logic pair_idle;
+  assign occupancy = wr_bin_q - rd_bin_q;
+  assign pair_idle = !wr_rst_ni || !rd_rst_ni || wr_clr_i || rd_clr_i;
+
   a_no_overflow :
   assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
     wr_push_i && !wr_clr_i |-> !wr_full_o);
@@ -151,6 +158,16 @@ module fdm_cdc_fifo
   assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni) rd_gray_q == ptr_t'(gray_from_bin(
       GrayBits'(rd_bin_q)
   )));
+  // No overflow or underflow, and each side's flag never errs the unsafe way.
+  a_occupancy :
+  assert property (@(posedge wr_clk_i) disable iff (pair_idle) int'(occupancy) <= Depth);
+  a_full_safe :
+  assert property (@(posedge wr_clk_i) disable iff (pair_idle)
+    wr_full_o || int'(occupancy) < Depth);
+  a_wr_empty_safe :
+  assert property (@(posedge wr_clk_i) disable iff (pair_idle) wr_empty_o |-> occupancy == '0);
+  a_valid_safe :
+  assert property (@(posedge rd_clk_i) disable iff (pair_idle) rd_valid_o |-> occupancy != '0);
 `endif
 
 endmodule

@@ -63,6 +63,15 @@ module fdm_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !clr_i |-> !full_o || pop_i);
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i && !clr_i |-> !empty_o);
+  // The write pointer is the count ahead of the read pointer, so entries leave in order.
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q) <= Depth);
+  a_ptr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(rd_ptr_q) < Depth && int'(wr_ptr_q) < Depth);
+  a_ptr_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(wr_ptr_q) == (int'(rd_ptr_q) + int'(count_q)) % Depth);
 `endif
 
 endmodule

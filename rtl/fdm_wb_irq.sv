@@ -67,6 +67,13 @@ module fdm_wb_irq
 `ifndef SYNTHESIS
   a_wait_only_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pend_q == '0) |=> (wait_q == '0));
+  // Either threshold fires in the next cycle and restarts both the count and the timer.
+  a_count_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rebase_i && hit_count |=> fire_q);
+  a_time_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rebase_i && hit_time |=> fire_q);
+  a_fire_restarts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire_q |-> pend_q == '0 && wait_q == '0);
   a_fire_has_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire_q |-> $past(
       !rebase_i && (hit_count || hit_time)
