@@ -250,6 +250,7 @@ module fdm_cpl
       .Width(RamBits)
   ) u_pkt_ram (
       .wclk_i (aclk_i),
+      .wrst_ni(a_rst_ni),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),

@@ -431,6 +431,7 @@ module fdm_pktfifo
       .Width(Cfg.DataBits)
   ) u_ram (
       .wclk_i (s_clk_i),
+      .wrst_ni(s_blk_rst_ni),
       .we_i   (ram_we),
       .waddr_i(ram_wptr[RowBits-1:0]),
       .wdata_i(ram_wdata),

@@ -7,6 +7,7 @@ module fdm_ram_1r1w #(
     localparam int unsigned AddrBits = $clog2(Depth)
 ) (
     input  logic                wclk_i,
+    input  logic                wrst_ni,  // write-domain reset, for the simulation checks
     input  logic                we_i,
     input  logic [AddrBits-1:0] waddr_i,
     input  logic [   Width-1:0] wdata_i,
@@ -85,5 +86,50 @@ module fdm_ram_1r1w #(
 
     assign rdata_o = rdata_q;
   end
+
+`ifndef SYNTHESIS
+  // A read hits only a row written since reset, and not one whose write clock edge falls
+  // in the read clock cycle ending at the read edge (t_prev < t_write <= t_read): the
+  // macro does not order such a write before the read. Each port's block checks the
+  // other's record, so the order of equal-time edges does not matter.
+  /* verilator lint_off BLKSEQ */  // records must be visible to the other port's block at once
+  logic    [   Depth-1:0] written_q;
+  realtime                wr_time                          [Depth];
+  realtime                rd_time;  // last read clock edge
+  logic                   rd_seen;
+  logic    [AddrBits-1:0] rd_addr;
+
+  initial begin
+    rd_seen = 1'b0;
+    rd_time = 0.0;
+  end
+
+  always @(posedge wclk_i or negedge wrst_ni) begin
+    if (!wrst_ni) begin
+      written_q <= '0;
+    end else if (we_i) begin
+      written_q[waddr_i] <= 1'b1;
+      wr_time[waddr_i] = $realtime;
+      a_write_during_read :
+      assert (!(rd_seen && rd_time == $realtime && rd_addr == waddr_i))
+      else $error("fdm_ram_1r1w: row %0d written at the edge it is read", waddr_i);
+    end
+  end
+
+  always @(posedge rclk_i) begin
+    if (re_i && wrst_ni) begin
+      a_read_written :
+      assert (written_q[raddr_i])
+      else $error("fdm_ram_1r1w: row %0d read before it was written since reset", raddr_i);
+      a_read_during_write :
+      assert (!(written_q[raddr_i] && wr_time[raddr_i] > rd_time))
+      else $error("fdm_ram_1r1w: row %0d read in the read cycle of its write", raddr_i);
+    end
+    rd_seen = re_i;
+    rd_addr = raddr_i;
+    rd_time = $realtime;
+  end
+  /* verilator lint_on BLKSEQ */
+`endif
 
 endmodule
