@@ -78,8 +78,9 @@ package fdm_pkg;
   // ---------------------------------------------------------------------------
   // AXI types of both shipped configurations
   // ---------------------------------------------------------------------------
-  `FDM_AXI_TYPEDEF(main, 3, 40, 128)
-  `FDM_AXI_TYPEDEF(min, 1, 32, 64)
+  // Widths come from the configurations; fdm_top checks them against its Cfg.
+  `FDM_AXI_TYPEDEF(main, CfgMain.IdBits, CfgMain.AddrBits, CfgMain.DataBits)
+  `FDM_AXI_TYPEDEF(min, CfgMin.IdBits, CfgMin.AddrBits, CfgMin.DataBits)
 
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespExokay = 2'b01;

@@ -50,6 +50,40 @@ module fdm_top
   localparam int unsigned ChBits = (Cfg.NumCh > 1) ? $clog2(Cfg.NumCh) : 1;
   localparam int unsigned SlotBits = $clog2(Cfg.WrSlots + 1);
 
+  // The AXI types are parameters of their own: every width must agree with Cfg, and the
+  // ID must carry the channel number.
+  localparam aw_chan_t AwProbe = '0;
+  localparam w_chan_t WProbe = '0;
+  localparam b_chan_t BProbe = '0;
+  localparam ar_chan_t ArProbe = '0;
+  localparam r_chan_t RProbe = '0;
+  localparam int unsigned WStrbBits = $bits(WProbe.strb);
+  localparam int unsigned WDataBits = $bits(WProbe.data);
+  localparam int unsigned ReqBits = $bits(aw_chan_t) + $bits(w_chan_t) + $bits(ar_chan_t) + 5;
+  localparam int unsigned RspBits = $bits(b_chan_t) + $bits(r_chan_t) + 5;
+
+  if ($bits(AwProbe.id) != Cfg.IdBits || $bits(AwProbe.addr) != Cfg.AddrBits) begin : gen_aw_check
+    $error("fdm_top: AW ID or address width disagrees with Cfg");
+  end
+  if (WDataBits != Cfg.DataBits || WStrbBits != Cfg.DataBits / 8) begin : gen_w_check
+    $error("fdm_top: W data or strobe width disagrees with Cfg");
+  end
+  if ($bits(BProbe.id) != Cfg.IdBits) begin : gen_b_check
+    $error("fdm_top: B ID width disagrees with Cfg");
+  end
+  if ($bits(ArProbe.id) != Cfg.IdBits || $bits(ArProbe.addr) != Cfg.AddrBits) begin : gen_ar_check
+    $error("fdm_top: AR ID or address width disagrees with Cfg");
+  end
+  if ($bits(RProbe.id) != Cfg.IdBits || $bits(RProbe.data) != Cfg.DataBits) begin : gen_r_check
+    $error("fdm_top: R ID or data width disagrees with Cfg");
+  end
+  if ($bits(axi_req_t) != ReqBits || $bits(axi_rsp_t) != RspBits) begin : gen_bundle_check
+    $error("fdm_top: AXI request or response bundle is not built from the channel types");
+  end
+  if (Cfg.IdBits < ChBits) begin : gen_id_check
+    $error("fdm_top: AXI ID narrower than the channel number");
+  end
+
   // ---------------------------------------------------------------------------
   // Resets: each domain resets only itself; other domains see it as a level.
   // ---------------------------------------------------------------------------
