@@ -1,11 +1,11 @@
-# Fafnir-DMA: lint, test and elaboration checks of both shipped configurations.
+# Fafnir-DMA: lint, test, elaboration and formal checks of both shipped configurations.
 PYTHON   ?= .venv/bin/python
 TEST_JOBS ?= 2
 TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-verilator lint-slang test elab synth clean
+.PHONY: all lint lint-verilator lint-slang test elab formal synth clean
 
 all: lint test elab
 
@@ -39,6 +39,25 @@ elab:
 	  grep -q "Number of cells\|cells" $(BUILD)/elab_$$top.txt || { echo "elab report missing for $$top"; exit 1; }; \
 	  echo "  $$top: no latch, loop, undriven or multiply driven net"; \
 	done
+
+# SymbiYosys proofs, one .sby per block; every task must end in PASS (FORMAL_SBY picks files).
+FORMAL_SBY ?= $(wildcard dv/formal/*.sby)
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); \
+	  tasks=$$(sby --dumptasks $$sby); start=$$(date +%s); \
+	  (cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/$$name $$name.sby) \
+	    > $(BUILD)/formal/$$name.log 2>&1; \
+	  echo "sby $$name: $$(( $$(date +%s) - start )) s"; \
+	  for task in $${tasks:-none}; do \
+	    dir=$(BUILD)/formal/$$name$${tasks:+_$$task}; \
+	    status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	    echo "  $$name $${tasks:+$$task }$${status:-NOT RUN}"; \
+	    [ "$$status" = PASS ] || fail=1; \
+	  done; \
+	done; exit $$fail
 
 # Synthesis and static timing of robot-main for ASAP7 (outside the per-landing CI).
 synth:
