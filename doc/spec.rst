@@ -653,7 +653,8 @@ lists tests; it records no results.
    * - ``aresetn`` below the input rule (known issue)
      - ``top_resets_runt::short_block_reset_pulse``
 
-Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
+Coverage, mutant and synthesized-netlist runs have no make target yet; the formal
+proofs are in `Formal proofs`_.
 
 Cover points
 ~~~~~~~~~~~~
@@ -699,6 +700,190 @@ cover point                         unit               event                    
 
 The covers are counted by Verilator with ``--coverage-user`` in a coverage run, which
 has no make target yet.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys (prove mode) on each ``dv/formal/*.sby``, with its
+harness ``*_fv.sv`` beside it and outputs in ``build/formal/``, and fails on any task
+that does not end in PASS (``FORMAL_SBY=dv/formal/fdm_hs_sync.sby`` runs one file).
+The RTL is read with ``SYNTHESIS`` defined; the harness holds the properties as
+immediate assertions, each with a concurrent SVA at the end of the RTL module (named in
+the table) that Verilator checks in every simulation. Where a harness property uses a
+reference model (shadow FIFO, tracked entry, reference coalescer), the RTL carries the
+invariants it rests on. Every harness starts in reset; times are wall clock of one
+``make formal`` on this machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 47 15 10 15
+
+   * - block, tasks
+     - properties (RTL SVA)
+     - engine, depth
+     - result
+     - time
+   * - ``fdm_skid``
+     - shadow FIFO on free data: no beat lost, duplicated or reordered
+       (``a_beats_held``, ``a_order_*``); TREADY high exactly when a slot is free, a
+       function of state (``a_in_ready_flop``); output held while stalled
+       (``a_out_stable``); reset at any time
+     - smtbmc yices, k = 8
+     - PASS
+     - 1 s
+   * - ``fdm_fifo`` Depth 4, 3
+     - reference queue with free push, pop and clear: count, full, empty exact, head
+       data in order (``a_count_range``, ``a_ptr_range``, ``a_ptr_gap``)
+     - smtbmc yices, k = 8
+     - PASS
+     - 4 s
+   * - ``fdm_cdc_fifo``
+     - two free clocks (``multiclock on``): occupancy 0..Depth (``a_occupancy``); full
+       and empty never wrong the unsafe way on either side (``a_full_safe``,
+       ``a_valid_safe``, ``a_wr_empty_safe``); gray pointers one bit per source cycle
+       and equal to the binary pointer (``a_*_gray_step``, ``a_*_gray_code``); a
+       tracked entry stays queued and leaves in order with its data
+     - abc pdr
+     - PASS
+     - 12 s
+   * - ``fdm_hs_sync`` ``no_reset``, ``dst_reset``, ``src_reset``
+     - two free clocks: at most one transfer in flight per toggle, none merged; while
+       the destination may capture, the bundle holds its launched value and the source
+       has neither launched again nor been reset; either side's reset may assert at any
+       time in its task
+     - abc pdr
+     - PASS, **FAIL**, **FAIL**
+     - 1 s
+   * - ``fdm_burst_arb`` 2, 4 and 8 channels
+     - grant one-hot, only to a requester, only with ``en`` (``a_gnt_onehot``,
+       ``a_gnt_req``, ``a_gnt_en``); a turn lasts WEIGHT grants and passes to the next
+       channel while all request (``a_turn_weight``, ``a_turn_order``); bounded wait
+       (``a_wait_bound``), 2 and 4 channels only
+     - smtbmc bitwuzla, k = 6; 8: yices, k = 3
+     - PASS
+     - 38 s
+   * - ``fdm_wb_irq``
+     - reference coalescer from `Register map`_ (Interrupts): fires exactly on IRQ_COUNT
+       completions or IRQ_TIME ticks of the oldest, either restarts both, a rebase
+       drops the pending count (``a_count_fire``, ``a_time_fire``,
+       ``a_fire_has_cause``, ``a_fire_restarts``, ``a_wait_only_pending``)
+     - smtbmc yices, k = 6
+     - PASS
+     - 1 s
+   * - ``fdm_ingress_mon``
+     - every PROTO case of `Ingress flags`_ flagged on the next beat or on the idle
+       close, and nothing else (``a_proto_on_change``, ``a_proto_carried``,
+       ``a_proto_cause``); KEEP exactly on an empty non-final beat or a hole
+       (``a_keep_exact``)
+     - smtbmc yices, k = 6
+     - PASS
+     - 1 s
+
+The whole run took 65 s (two proofs of the bounded wait dominate).
+
+Scope. ``fdm_cdc_fifo``: each side leaves reset on its own and is not reset again, and
+the clears are tied off (the flush around them is ``fdm_pktfifo``'s and is not proved).
+``fdm_burst_arb``: weights are constant and the watched channel keeps its request until
+granted. Its wait bound, in enabled cycles without a grant, is
+
+``wait <= sum of the other channels' weights (0 counts as 1) + N - 2``
+
+(each other channel's turn once, plus fill grants ahead of it while turn owners
+refill); robot-main's worst case is 7 x 15 + 6 = 111. The 8-channel bound did not
+finish in 400 s and is not proved. ``fdm_ingress_mon``: an idle close comes only while
+TVALID is low, as ``fdm_ingress`` drives it.
+
+``fdm_hs_sync`` under resets fails on ``a_capture_stable``. ``dst_reset``: the
+destination captures and its ack is on the way back when it resets; after the reset
+it sees the still-high request, and while that capture is pending the returning ack
+lets the source launch the next bundle, so the capture samples a changing bundle.
+``src_reset``: the source resets right after a launch; the request pulse still reaches
+the destination while ``src_hold_q`` is being reset to RstVal. The concurrent SVA of
+these properties is not in ``fdm_hs_sync.sv`` yet.
+
+Each proof was seen to fail on a deliberate bug in a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - block
+     - bug
+     - caught by (result)
+   * - ``fdm_skid``
+     - skid slot never filled (hold dropped)
+     - ``a_ready_held`` (FAIL)
+   * - ``fdm_skid``
+     - TREADY also high when ``out_ready`` is
+     - ``a_ready_held`` (FAIL)
+   * - ``fdm_skid``
+     - output register loads while stalled
+     - ``a_head_data``, ``a_stall_hold`` (FAIL)
+   * - ``fdm_skid``
+     - skid slot loads a beat that was not accepted
+     - ``a_skid_data`` (FAIL)
+   * - ``fdm_fifo``
+     - read pointer moves on a pop when empty
+     - ``a_ptr_gap`` (FAIL, both depths)
+   * - ``fdm_fifo``
+     - push accepted when full
+     - ``a_count``, ``a_full``, ``a_head`` (FAIL, both depths)
+   * - ``fdm_fifo``
+     - pointer wraps at the power of two, not at Depth
+     - ``a_ptr_range``, ``a_ptr_gap`` (FAIL at Depth 3; PASS at 4, where it is equivalent)
+   * - ``fdm_cdc_fifo``
+     - write pointer crosses in binary
+     - ``a_wr_gray_step``, ``a_wr_gray_code`` (FAIL)
+   * - ``fdm_cdc_fifo``
+     - a read gray bit flipped
+     - ``a_rd_gray_code``, ``a_valid_safe`` (FAIL)
+   * - ``fdm_cdc_fifo``
+     - full compared as for binary pointers
+     - ``a_full_safe`` (FAIL)
+   * - ``fdm_cdc_fifo``
+     - write to the next slot; read from the next slot
+     - tracked entry held; tracked entry data (FAIL)
+   * - ``fdm_hs_sync``
+     - source launches without waiting for the ack
+     - ``a_one_per_toggle`` (FAIL, ``no_reset``)
+   * - ``fdm_hs_sync``
+     - destination captures on the request level
+     - ``a_one_per_toggle`` (FAIL, ``no_reset``)
+   * - ``fdm_hs_sync``
+     - bundle register follows the source every cycle
+     - ``a_capture_stable`` (FAIL, ``no_reset``)
+   * - ``fdm_burst_arb``
+     - owner granted when it does not request
+     - ``a_gnt_req`` (FAIL)
+   * - ``fdm_burst_arb``
+     - turn one grant short; one grant long
+     - ``a_turn_weight``; ``a_done_range`` (FAIL)
+   * - ``fdm_burst_arb``
+     - fill rotation stuck
+     - wait budget invariant (FAIL, 4 channels)
+   * - ``fdm_wb_irq``
+     - count compared before this cycle's completions; timer one tick late; timer not
+       restarted by an interrupt
+     - ``a_fire_exact``; ``a_fire_exact``; reference timer match (FAIL)
+   * - ``fdm_ingress_mon``
+     - empty final beat flagged KEEP; top lane left out of the hole check
+     - ``a_keep_exact`` (FAIL)
+   * - ``fdm_ingress_mon``
+     - TLAST change while stalled not flagged; a close leaves PROTO pending
+     - ``a_proto_exact``; pending PROTO match (FAIL)
+
+The new concurrent SVA were seen to fire in Verilator on scratch copies, robot-min:
+``a_order_in_skid`` (skid slot not loaded, ``unit_pkt``), ``a_full_safe`` (binary full
+compare, ``unit_pkt``), ``a_keep_exact`` (empty final beat flagged, ``unit_pkt``),
+``a_ptr_gap`` (flop FIFO write pointer stepping two, ``top_single``), ``a_turn_weight``
+(turn one grant short, ``top_arb``), ``a_fire_restarts`` (timer not restarted,
+``top_irq``); the ``fdm_ram_1r1w`` checks by ``a_read_during_write`` (packet FIFO read
+address one row ahead, ``unit_pkt``).
+
+Not caught: the read side's valid from the unsynchronized write pointer (the proof
+models no metastability; that is a CDC structure check), and a weight-1 turn left with
+the requester that took it over from an idle owner, which then gets two grants (turn
+lengths are checked only while every channel requests, and the wait bound still holds).
 
 Departures from the architecture plan
 -------------------------------------

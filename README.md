@@ -69,9 +69,15 @@ make lint test elab
   failures, listed below; they report XFAIL and do not fail the target.
 - `make elab`: Yosys `read_slang` on both configurations; fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make formal`: SymbiYosys proofs of the skid, the flop and CDC FIFOs, the handshake
+  synchronizer, the WRR arbiter, the interrupt coalescer and the ingress monitor
+  (`dv/formal`, specification section Formal proofs); fails on any task not PASS. Not
+  in `.ci/run` yet; it fails today on the two reset tasks of `fdm_hs_sync` (below).
 - `make synth`: synthesis of robot-main for ASAP7 and OpenSTA (outside CI).
 
 Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` checks for them.
+SymbiYosys, yices, bitwuzla and yosys-abc come with it too; a missing one fails
+`make formal`.
 
 ## Measured results
 
@@ -109,7 +115,12 @@ One line each: what, and why it stands.
   ideal clocks and no wire load (aclk +0.757 ns at 21 logic levels); placement,
   routing, hold, the fast corner and recovery/removal were not run, robot-min was not
   synthesized, and the fakeregfile macro library has one (typical) corner only.
-- Coverage, formal proofs, mutants and a gate-level run of the synthesized netlist have
+- `make formal` fails on `fdm_hs_sync` with either side's reset asserting mid-transfer:
+  the destination can capture the bundle while the source changes it (a new launch
+  after a destination reset, or the bundle's own reset); reset-free, it is proved.
+- The arbiter's bounded wait is proved for 2 and 4 channels, not for robot-main's 8
+  (the solver did not finish in 400 s); the bound is asserted in simulation.
+- Coverage, mutants and a gate-level run of the synthesized netlist have
   no make target yet; the test plan's cover points are written as `cover property` in the
   RTL, but which of them the suite hits is not measured (a scratch coverage run of two
   modules hit 12 of 30).
