@@ -711,8 +711,8 @@ The RTL is read with ``SYNTHESIS`` defined; the harness holds the properties as
 immediate assertions, each with a concurrent SVA at the end of the RTL module (named in
 the table) that Verilator checks in every simulation. Where a harness property uses a
 reference model (shadow FIFO, tracked entry, reference coalescer), the RTL carries the
-invariants it rests on. Every harness starts in reset; times are wall clock of one
-``make formal`` on this machine.
+invariants it rests on. Every harness starts in reset; times are wall clock per ``.sby``
+file.
 
 .. list-table::
    :header-rows: 1
@@ -736,7 +736,7 @@ invariants it rests on. Every harness starts in reset; times are wall clock of o
        data in order (``a_count_range``, ``a_ptr_range``, ``a_ptr_gap``)
      - smtbmc yices, k = 8
      - PASS
-     - 4 s
+     - 3 s
    * - ``fdm_cdc_fifo``
      - two free clocks (``multiclock on``): occupancy 0..Depth (``a_occupancy``); full
        and empty never wrong the unsafe way on either side (``a_full_safe``,
@@ -745,15 +745,16 @@ invariants it rests on. Every harness starts in reset; times are wall clock of o
        tracked entry stays queued and leaves in order with its data
      - abc pdr
      - PASS
-     - 12 s
+     - 15 s
    * - ``fdm_hs_sync`` ``no_reset``, ``dst_reset``, ``src_reset``
      - two free clocks: at most one transfer in flight per toggle, none merged; while
        the destination may capture, the bundle holds its launched value and the source
-       has neither launched again nor been reset; either side's reset may assert at any
-       time in its task
+       has neither launched again nor been reset. In ``dst_reset`` and ``src_reset``
+       that side's reset may assert at any time and only the capture property is
+       checked (a reset may drop or repeat the transfer it cuts)
      - abc pdr
      - PASS, **FAIL**, **FAIL**
-     - 1 s
+     - 2 s
    * - ``fdm_burst_arb`` 2, 4 and 8 channels
      - grant one-hot, only to a requester, only with ``en`` (``a_gnt_onehot``,
        ``a_gnt_req``, ``a_gnt_en``); a turn lasts WEIGHT grants and passes to the next
@@ -761,7 +762,7 @@ invariants it rests on. Every harness starts in reset; times are wall clock of o
        (``a_wait_bound``), 2 and 4 channels only
      - smtbmc bitwuzla, k = 6; 8: yices, k = 3
      - PASS
-     - 38 s
+     - 15 s
    * - ``fdm_wb_irq``
      - reference coalescer from `Register map`_ (Interrupts): fires exactly on IRQ_COUNT
        completions or IRQ_TIME ticks of the oldest, either restarts both, a rebase
@@ -779,7 +780,8 @@ invariants it rests on. Every harness starts in reset; times are wall clock of o
      - PASS
      - 1 s
 
-The whole run took 65 s (two proofs of the bounded wait dominate).
+``make formal`` took 41 s on two cores (``taskset -c 0,1``); the CDC FIFO and the
+4-channel bounded wait take most of it.
 
 Scope. ``fdm_cdc_fifo``: each side leaves reset on its own and is not reset again, and
 the clears are tied off (the flush around them is ``fdm_pktfifo``'s and is not proved).
