@@ -65,7 +65,8 @@ Configurations
 ~~~~~~~~~~~~~~
 
 One ``fdm_cfg_t`` in ``rtl/fdm_pkg.sv``; ``fdm_top`` defaults to robot-main,
-``fdm_top_min`` wraps robot-min with its AXI types.
+``fdm_top_min`` wraps robot-min with its AXI types. The AXI types take their widths from
+the configuration, and ``fdm_top`` checks every one against its ``Cfg`` at elaboration.
 
 ============================== ============================ ============================
 item                           robot-main (``CfgMain``)     robot-min (``CfgMin``)
@@ -89,7 +90,9 @@ completion packet-info store   256 x 192 bits, 2 x 3 macros 16 x 128 bits in flo
 
 Limits follow ``max_burst_limit`` = min(4 KiB, 256 beats, FIFO / 2) and
 ``runt_min_limit`` = FIFO bytes - 2 rows. RAMs map to macros only with
-``FDM_ASAP7_MACROS`` defined; simulation uses the wrapper's own model.
+``FDM_ASAP7_MACROS`` defined; simulation uses the wrapper's own model, and checks that
+a read hits a row written since the write-domain reset and not one whose write clock
+edge falls in the read clock cycle ending at the read edge.
 
 Units
 -----
