@@ -40,15 +40,17 @@ elab:
 	  echo "  $$top: no latch, loop, undriven or multiply driven net"; \
 	done
 
-# SymbiYosys proofs, one .sby per block; every task must end in PASS (FORMAL_SBY picks files).
-FORMAL_SBY ?= $(wildcard dv/formal/*.sby)
+# SymbiYosys proofs, one .sby per block; every task must end in PASS (FORMAL_SBY picks files,
+# FORMAL_JOBS caps the tasks sby runs at once).
+FORMAL_SBY  ?= $(wildcard dv/formal/*.sby)
+FORMAL_JOBS ?= 2
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@fail=0; for sby in $(FORMAL_SBY); do \
 	  name=$$(basename $$sby .sby); \
 	  tasks=$$(sby --dumptasks $$sby); start=$$(date +%s); \
-	  (cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/$$name $$name.sby) \
+	  (cd dv/formal && sby -f -j $(FORMAL_JOBS) --prefix ../../$(BUILD)/formal/$$name $$name.sby) \
 	    > $(BUILD)/formal/$$name.log 2>&1; \
 	  echo "sby $$name: $$(( $$(date +%s) - start )) s"; \
 	  for task in $${tasks:-none}; do \

@@ -739,16 +739,18 @@ file.
        data in order (``a_count_range``, ``a_ptr_range``, ``a_ptr_gap``)
      - smtbmc yices, k = 8
      - PASS
-     - 3 s
-   * - ``fdm_cdc_fifo``
+     - 4 s
+   * - ``fdm_cdc_fifo`` ``no_flush``, ``flush_core_read``, ``flush_core_write``
      - two free clocks (``multiclock on``): occupancy 0..Depth (``a_occupancy``); full
        and empty never wrong the unsafe way on either side (``a_full_safe``,
        ``a_valid_safe``, ``a_wr_empty_safe``); gray pointers one bit per source cycle
-       and equal to the binary pointer (``a_*_gray_step``, ``a_*_gray_code``); a
-       tracked entry stays queued and leaves in order with its data
+       and equal to the binary pointer, only a clear jumps (``a_*_gray_step``,
+       ``a_*_gray_code``); a tracked entry stays queued and leaves in order with its
+       data; in the flush tasks, also across flushes requested by the read (status
+       FIFO) or the write side (token FIFO)
      - abc pdr
      - PASS
-     - 15 s
+     - 70 s
    * - ``fdm_hs_sync`` ``no_reset``, ``dst_reset``, ``src_reset``
      - two free clocks: at most one transfer in flight per toggle, none merged; while
        the destination may capture, the bundle holds its launched value and the source
@@ -757,7 +759,7 @@ file.
        checked (a reset may drop or repeat the transfer it cuts)
      - abc pdr
      - PASS, **FAIL**, **FAIL**
-     - 2 s
+     - 3 s
    * - ``fdm_burst_arb`` 2, 4 and 8 channels
      - grant one-hot, only to a requester, only with ``en`` (``a_gnt_onehot``,
        ``a_gnt_req``, ``a_gnt_en``); a turn lasts WEIGHT grants and passes to the next
@@ -765,7 +767,7 @@ file.
        (``a_wait_bound``), 2 and 4 channels only
      - smtbmc bitwuzla, k = 6; 8: yices, k = 3
      - PASS
-     - 15 s
+     - 22 s
    * - ``fdm_wb_irq``
      - reference coalescer from `Register map`_ (Interrupts): fires exactly on IRQ_COUNT
        completions or IRQ_TIME ticks of the oldest, either restarts both, a rebase
@@ -783,11 +785,16 @@ file.
      - PASS
      - 1 s
 
-``make formal`` took 41 s on two cores (``taskset -c 0,1``); the CDC FIFO and the
-4-channel bounded wait take most of it.
+``make formal`` took 104 s on two cores (``taskset -c 0,1``, ``FORMAL_JOBS=2``); the
+CDC FIFO's three tasks take most of it.
 
-Scope. ``fdm_cdc_fifo``: each side leaves reset on its own and is not reset again, and
-the clears are tied off (the flush around them is ``fdm_pktfifo``'s and is not proved).
+Scope. ``fdm_cdc_fifo``: each side leaves reset on its own and is not reset again. The flush
+tasks drive the clears as ``fdm_pktfifo`` does: the stream side clears on the
+synchronized request, the core side once that is acknowledged, and the request falls
+only after the core's clear, held two cycles, saw the stream pointer at zero. They
+assume a new request waits for the acknowledge to fall (four-phase); without that a
+request raised at once after a flush clears the core side at once and can take a stale
+zero for done.
 ``fdm_burst_arb``: weights are constant and the watched channel keeps its request until
 granted. Its wait bound, in enabled cycles without a grant, is
 
@@ -848,6 +855,12 @@ Each proof was seen to fail on a deliberate bug in a scratch copy of the RTL:
    * - ``fdm_cdc_fifo``
      - write to the next slot; read from the next slot
      - tracked entry held; tracked entry data (FAIL)
+   * - ``fdm_cdc_fifo``
+     - a clear leaves the write gray pointer
+     - ``a_wr_gray_code`` (FAIL, both flush tasks)
+   * - ``fdm_cdc_fifo``
+     - read side reports its own pointer as the peer's zero
+     - ``a_occupancy``, ``a_full_safe`` (FAIL, ``flush_core_read``)
    * - ``fdm_hs_sync``
      - source launches without waiting for the ack
      - ``a_one_per_toggle`` (FAIL, ``no_reset``)

@@ -15,44 +15,46 @@ module fdm_hs_sync_fv #(
   logic [Width-1:0] dst_data;
   logic             dst_update;
 
-  fdm_hs_sync #(
-      .Width(Width)
-  ) u_dut (
-      .src_clk_i   (src_clk_i),
-      .src_rst_ni  (src_rst_ni),
-      .src_data_i  (src_data_i),
-      .dst_clk_i   (dst_clk_i),
-      .dst_rst_ni  (dst_rst_ni),
-      .dst_data_o  (dst_data),
-      .dst_update_o(dst_update)
-  );
 
-  // Both sides start in reset; a side without the reset option stays up once released.
+  // Both sides start in reset. A side without the reset option leaves it at an edge of
+  // its clock once its reset input is high, and stays up; the other follows its input.
   logic init_q = 1'b1;
   logic src_up_q = 1'b0;
   logic dst_up_q = 1'b0;
+  logic src_rst_n;
+  logic dst_rst_n;
   always_ff @(posedge src_clk_i) begin
     init_q   <= 1'b0;
     src_up_q <= src_up_q || src_rst_ni;
   end
   always_ff @(posedge dst_clk_i) dst_up_q <= dst_up_q || dst_rst_ni;
-  always_comb begin
-    if (init_q) assume (!src_rst_ni && !dst_rst_ni);
-    if (src_up_q && !SrcReset) assume (src_rst_ni);
-    if (dst_up_q && !DstReset) assume (dst_rst_ni);
-  end
+  assign src_rst_n = SrcReset ? src_rst_ni : src_up_q;
+  assign dst_rst_n = DstReset ? dst_rst_ni : dst_up_q;
+  always_comb if (init_q) assume (!src_rst_ni && !dst_rst_ni);
+
+  fdm_hs_sync #(
+      .Width(Width)
+  ) u_dut (
+      .src_clk_i   (src_clk_i),
+      .src_rst_ni  (src_rst_n),
+      .src_data_i  (src_data_i),
+      .dst_clk_i   (dst_clk_i),
+      .dst_rst_ni  (dst_rst_n),
+      .dst_data_o  (dst_data),
+      .dst_update_o(dst_update)
+  );
 
   // The bundle moved without a request toggle (a source reset loads RstVal).
   logic hold_moved_q;
-  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
-    if (!src_rst_ni) hold_moved_q <= 1'b1;
+  always_ff @(posedge src_clk_i or negedge src_rst_n) begin
+    if (!src_rst_n) hold_moved_q <= 1'b1;
     else if (u_dut.src_ack_sync == u_dut.src_req_q) hold_moved_q <= 1'b0;
   end
 
   // The bundle as loaded at the last launch.
   logic [Width-1:0] hold_launched_q;
-  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
-    if (!src_rst_ni) hold_launched_q <= '0;
+  always_ff @(posedge src_clk_i or negedge src_rst_n) begin
+    if (!src_rst_n) hold_launched_q <= '0;
     else if (u_dut.src_ack_sync == u_dut.src_req_q) hold_launched_q <= src_data_i;
   end
 
@@ -62,7 +64,7 @@ module fdm_hs_sync_fv #(
   logic [1:0] update_cnt_q = '0;
   logic [1:0] update_cnt;
   always_ff @(posedge src_clk_i) begin
-    if (src_rst_ni && u_dut.src_ack_sync == u_dut.src_req_q) launch_cnt_q <= launch_cnt_q + 1'b1;
+    if (src_rst_n && u_dut.src_ack_sync == u_dut.src_req_q) launch_cnt_q <= launch_cnt_q + 1'b1;
   end
   always_ff @(posedge dst_clk_i) begin
     if (dst_update) update_cnt_q <= update_cnt_q + 1'b1;
@@ -70,7 +72,7 @@ module fdm_hs_sync_fv #(
   assign update_cnt = update_cnt_q + 2'(dst_update);
 
   logic capture_pending;  // the next destination edge loads src_hold_q
-  assign capture_pending = dst_rst_ni && (u_dut.dst_req_sync != u_dut.dst_ack_q);
+  assign capture_pending = dst_rst_n && (u_dut.dst_req_sync != u_dut.dst_ack_q);
 
   logic [1:0] in_flight;
   assign in_flight = launch_cnt_q - update_cnt;

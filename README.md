@@ -92,7 +92,7 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 | bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 163 / 128 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run | 7 min 48 s | | aim 10 min | `.ci/run` |
-| `make formal` on 2 cores (`taskset -c 0,1`): 10 of 12 tasks PASS, `fdm_hs_sync` `dst_reset` and `src_reset` FAIL | 41 s | | aim 2 min | `make formal` |
+| `make formal` on 2 cores (`taskset -c 0,1`): 12 of 14 tasks PASS, `fdm_hs_sync` `dst_reset` and `src_reset` FAIL | 104 s | | aim 2 min | `make formal` |
 | cells / area / fakeregfile_128x64 macros | 178,192 / 36,565 um^2 / 38 | not run | - | `make synth` |
 | worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.757 / +3.019 / +6.087 / +0.773 ns | not run | >= 0 | `make synth` |
 
