@@ -1,5 +1,6 @@
 // Formal harness of fdm_cdc_fifo on two free-running unrelated clocks (multiclock): a
-// tracked entry checks order and data; true occupancy checks the flags and the pointers.
+// tracked entry checks order and data; true occupancy checks the flags and the pointers,
+// with the clears tied off or driven by fdm_pktfifo's flush.
 module fdm_cdc_fifo_fv
   import fdm_pkg::GrayBits, fdm_pkg::gray_from_bin;
 #(
@@ -40,8 +41,7 @@ module fdm_cdc_fifo_fv
   // Flush as in fdm_pktfifo: the core raises its request; the stream side clears on
   // the synchronized request; the core clears once it sees that acknowledged, and drops
   // the request only when its clear, held two cycles, sees the stream pointer at zero
-  // (``a_done_q`` in fdm_pktfifo). Without Flush the
-  // clears are tied off.
+  // (a_done_q there). Without Flush the clears are tied off.
   logic core_clk;
   logic stream_clk;
   logic req_q;
