@@ -788,22 +788,25 @@ file.
 ``make formal`` took 104 s on two cores (``taskset -c 0,1``, ``FORMAL_JOBS=2``); the
 CDC FIFO's three tasks take most of it.
 
-Scope. ``fdm_cdc_fifo``: each side leaves reset on its own and is not reset again. The flush
-tasks drive the clears as ``fdm_pktfifo`` does: the stream side clears on the
-synchronized request, the core side once that is acknowledged, and the request falls
-only after the core's clear, held two cycles, saw the stream pointer at zero. They
-assume a new request waits for the acknowledge to fall (four-phase); without that a
-request raised at once after a flush clears the core side at once and can take a stale
-zero for done.
-``fdm_burst_arb``: weights are constant and the watched channel keeps its request until
-granted. Its wait bound, in enabled cycles without a grant, is
+Scope and assumptions:
 
-``wait <= sum of the other channels' weights (0 counts as 1) + N - 2``
+* ``fdm_cdc_fifo``: each side leaves reset on its own and is not reset again. The
+  flush tasks drive the clears as ``fdm_pktfifo`` does: the stream side clears on the
+  synchronized request, the core side once that is acknowledged, and the request falls
+  only after the core's clear, held two cycles, saw the stream pointer at zero. A new
+  request waits for the acknowledge to fall (four-phase); without that, a request
+  raised right after a flush clears the core side at once and can take a stale zero
+  for done.
+* ``fdm_burst_arb``: weights are constant and the watched channel keeps its request
+  until granted. Its wait, in enabled cycles without a grant, is bounded by
 
-(each other channel's turn once, plus fill grants ahead of it while turn owners
-refill); robot-main's worst case is 7 x 15 + 6 = 111. The 8-channel bound did not
-finish in 400 s and is not proved. ``fdm_ingress_mon``: an idle close comes only while
-TVALID is low, as ``fdm_ingress`` drives it.
+  ``wait <= sum of the other channels' weights (0 counts as 1) + N - 2``
+
+  (each other channel's turn once, plus fill grants ahead of it while turn owners
+  refill); robot-main's worst case is 7 x 15 + 6 = 111. The 8-channel bound did not
+  finish in 400 s and is not proved.
+* ``fdm_ingress_mon``: an idle close comes only while TVALID is low, as
+  ``fdm_ingress`` drives it.
 
 ``fdm_hs_sync`` under resets fails on ``a_capture_stable``. ``dst_reset``: the
 destination captures and its ack is on the way back when it resets; after the reset
