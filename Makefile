@@ -1,4 +1,4 @@
-# Fafnir-DMA: lint, test and elaboration checks of both shipped configurations, the
+# Fafnir-DMA: lint, test, elaboration and formal checks of both shipped configurations, the
 # register-map generation check, the FuseSoC core and the documentation.
 PYTHON   ?= .venv/bin/python
 TEST_JOBS ?= 2
@@ -6,7 +6,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test contain bench elab doc synth pnr gl clean
+.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test contain bench elab formal doc synth pnr gl clean
 
 all: lint test elab
 
@@ -85,6 +85,27 @@ elab:
 	  grep -q "Number of cells\|cells" $(BUILD)/elab_$$top.txt || { echo "elab report missing for $$top"; exit 1; }; \
 	  echo "  $$top: no latch, loop, undriven or multiply driven net"; \
 	done
+
+# SymbiYosys proofs, one .sby per block; every task must end in PASS (FORMAL_SBY picks files,
+# FORMAL_JOBS caps the tasks sby runs at once).
+FORMAL_SBY  ?= $(wildcard dv/formal/*.sby)
+FORMAL_JOBS ?= 2
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); \
+	  tasks=$$(sby --dumptasks $$sby); start=$$(date +%s); \
+	  (cd dv/formal && sby -f -j $(FORMAL_JOBS) --prefix ../../$(BUILD)/formal/$$name $$name.sby) \
+	    > $(BUILD)/formal/$$name.log 2>&1; \
+	  echo "sby $$name: $$(( $$(date +%s) - start )) s"; \
+	  for task in $${tasks:-none}; do \
+	    dir=$(BUILD)/formal/$$name$${tasks:+_$$task}; \
+	    status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	    echo "  $$name $${tasks:+$$task }$${status:-NOT RUN}"; \
+	    [ "$$status" = PASS ] || fail=1; \
+	  done; \
+	done; exit $$fail
 
 # Sphinx over doc/, warnings as errors.
 doc:
