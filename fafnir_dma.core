@@ -21,6 +21,7 @@ filesets:
       - rtl/fdm_fifo.sv
       - rtl/fdm_ram_1r1w.sv
       - rtl/fdm_cdc_fifo.sv
+      - rtl/fdm_ingress_mon.sv
       - rtl/fdm_ingress.sv
       - rtl/fdm_pktfifo.sv
       - rtl/fdm_desc.sv
