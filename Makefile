@@ -5,7 +5,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-verilator lint-slang test elab synth clean
+.PHONY: all lint lint-verilator lint-slang test elab cover synth clean
 
 all: lint test elab
 
@@ -27,9 +27,29 @@ lint-slang:
 # The venv's bin goes first on PATH: Verilator's build scripts call python3, which must
 # be the interpreter cocotb was installed for. TEST_JOBS pytest-xdist workers (0: none);
 # --maxschedchunk 1 hands out the long simulation items one at a time.
+PYTEST = PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA
+
 test:
-	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA \
-	  -n $(TEST_JOBS) --dist load --maxschedchunk 1 dv/tests
+	$(PYTEST) -n $(TEST_JOBS) --dist load --maxschedchunk 1 dv/tests
+
+# Coverage (outside the per-landing CI): the unit and top-level suites on coverage builds
+# (build/cov_unit, build/cov_<cfg>), one configuration after the other so that only one
+# model compiles at a time, merged per configuration, then the report against the
+# exclusion list; COV_CFGS selects configurations.
+COV_CFGS ?= main min
+
+cover:
+	@for cfg in $(COV_CFGS); do \
+	  mkdir -p $(BUILD); rm -f $(BUILD)/cov_$$cfg.dat; \
+	  find $(BUILD) -path "*/cov_*" -name coverage.dat -path "*$$cfg/*" -delete; \
+	  FDM_COVERAGE=1 FDM_CFGS=$$cfg $(PYTEST) -n 0 dv/tests/test_unit.py || exit 1; \
+	  FDM_COVERAGE=1 FDM_CFGS=$$cfg $(PYTEST) -n $(TEST_JOBS) --dist load --maxschedchunk 1 \
+	    dv/tests/test_sim.py || exit 1; \
+	  verilator_coverage --write $(BUILD)/cov_$$cfg.dat \
+	    $$(find $(BUILD)/cov_$$cfg $(BUILD)/cov_unit/$$cfg -name coverage.dat | sort) || exit 1; \
+	done
+	$(PYTHON) dv/cov_report.py dv/cov_exclude.txt \
+	  $(foreach cfg,$(COV_CFGS),$(cfg)=$(BUILD)/cov_$(cfg).dat)
 
 elab:
 	@mkdir -p $(BUILD)

@@ -45,6 +45,13 @@ KNOWN_ISSUES = known_issues()
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]
 
+# FDM_COVERAGE=1 (make cover): the same tests on coverage builds in build/cov_*; each
+# module's run leaves coverage.dat in its test folder for verilator_coverage to merge.
+COVERAGE = os.environ.get("FDM_COVERAGE") == "1"
+if COVERAGE:
+    BUILD_ARGS = BUILD_ARGS + ["--coverage-line", "--coverage-toggle", "--coverage-expr",
+                               "--coverage-user"]
+
 OPT_FAST = "-O1"  # model code: Verilator's -Os compiles it 3x slower and runs it slower
 BUILD_JOBS = len(os.sched_getaffinity(0))  # make -j; cocotb's own count ignores taskset
 RUN_ID = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex  # one per pytest run
@@ -107,10 +114,14 @@ def file_list():
     return sources, includes
 
 
+def top_build_dir(cfg):
+    return ROOT / "build" / (f"cov_{cfg}" if COVERAGE else f"sim_{cfg}")
+
+
 def build(cfg):
     sources, includes = file_list()
     return build_model(
-        ROOT / "build" / f"sim_{cfg}",
+        top_build_dir(cfg),
         sources=sources + [DV / "tb" / "fdm_tb.sv"],
         includes=includes,
         hdl_toplevel="fdm_tb",
@@ -135,16 +146,21 @@ def run_module(runner, cfg, module, top, build_dir):
     for path in (str(DV), str(TESTS)):
         if path not in sys.path:
             sys.path.insert(0, path)
+    coverage_file = build_dir / module / "coverage.dat"
+    plusargs = [f"+verilator+coverage+file+{coverage_file}"] if COVERAGE else []
+    coverage_file.unlink(missing_ok=True)  # a stale file would be merged as this run's
     runner.test(
         test_module=module,
         hdl_toplevel=top,
         hdl_toplevel_lang="verilog",  # the runner knows it only after its own build()
         build_dir=build_dir,
         test_dir=build_dir / module,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"] + plusargs,
         extra_env={"FDM_CFG": cfg},
         timescale=("1ns", "1ps"),
     )
+    if COVERAGE:
+        assert coverage_file.is_file(), f"no coverage data from {module}"
 
 
 @pytest.mark.parametrize("cfg,module", CASES, ids=[f"{c}-{m}" for c, m in CASES])
@@ -152,4 +168,4 @@ def test_top(cfg, module, request):
     skip_unless_selected(cfg, module, MODULES)
     if module in KNOWN_ISSUES:
         request.applymarker(pytest.mark.xfail(reason=KNOWN_ISSUES[module], strict=False))
-    run_module(build(cfg), cfg, module, "fdm_tb", ROOT / "build" / f"sim_{cfg}")
+    run_module(build(cfg), cfg, module, "fdm_tb", top_build_dir(cfg))

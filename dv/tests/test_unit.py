@@ -3,7 +3,7 @@ configuration and runs each unit_*.py cocotb module as one pytest item per (conf
 module). FDM_CFGS selects configurations."""
 import pytest
 
-from test_sim import (BUILD_ARGS, DV, ROOT, build_model, discover_modules, file_list,
+from test_sim import (BUILD_ARGS, COVERAGE, DV, ROOT, build_model, discover_modules, file_list,
                       run_module, skip_unless_selected)
 
 UNIT_TOPS = {"unit_pkt": "fdm_pkt_tb"}  # module -> testbench top
@@ -16,7 +16,7 @@ MODULES = discover_modules("unit_")
 
 
 def build_dir(cfg, top):
-    return ROOT / "build" / f"unit_{cfg}" / top
+    return ROOT / "build" / (f"cov_unit/{cfg}" if COVERAGE else f"unit_{cfg}") / top
 
 
 def build(cfg, top):
