@@ -15,7 +15,7 @@ import fdm_cfg
 from fdm_cfg import CFGS, CTRL_ENABLE, CTRL_STALL, CTRL_WEIGHT_LSB, ch_reg
 from fdm_badsrc import BadStreamSource
 from fdm_mem import FdmMemory
-from fdm_model import FdmModel
+from fdm_model import FdmModel, counter_matches
 from fdm_monitor import StreamMonitor
 
 ACLK_NS = 2.0
@@ -358,7 +358,7 @@ class FdmEnv:
         while True:
             got = {name: await self.ch_read(ch, "CNT_" + name) for name in bounds}
             bad = {name: (got[name], lo, hi) for name, (lo, hi) in bounds.items()
-                   if not lo <= got[name] <= hi}
+                   if not counter_matches(got[name], lo, hi)}
             if not bad:
                 break
             assert waited < timeout_ns, f"{where}: ch{ch} counters (read, model lo, hi): {bad}"
@@ -591,7 +591,7 @@ class FdmEnv:
                     errors.append(f"ch{ch} ERR_INDEX {err_index}, model {model.err_index(ch)}")
             for name, (lo, hi) in model.counter_bounds(ch).items():
                 got = await self.ch_read(ch, "CNT_" + name)
-                if not lo <= got <= hi:   # no test here wraps a counter
+                if not counter_matches(got, lo, hi):
                     errors.append(f"ch{ch} CNT_{name} {got}, model {lo}..{hi}")
 
     def _check_records(self, errors):

@@ -78,10 +78,17 @@ class IrqModel:
         return self.status
 
     def write_count(self, ch, value):
-        self.chans[ch].count = value & FIELD_MASK
-        return self.chans[ch].count
+        """A new IRQ_COUNT at or below the completions already pending has been reached:
+        the bit sets at once."""
+        c = self.chans[ch]
+        c.count = value & FIELD_MASK
+        if c.count and c.pending >= c.count:
+            self._fire(ch)
+        return c.count
 
     def write_time(self, ch, value):
+        """A new IRQ_TIME applies to the oldest pending completion's wait so far; one it
+        has already waited fires at once (see time_window)."""
         self.chans[ch].time = value & FIELD_MASK
         return self.chans[ch].time
 

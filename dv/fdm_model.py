@@ -746,7 +746,14 @@ class FdmModel:
         return {k: b.lo for k, b in self.chans[ch].cnt.items()}
 
     def counter_bounds(self, ch):
+        """{name: (lo, hi)}; the counters are 32-bit and wrap, so a read value v matches
+        when (v - lo) mod 2^32 <= hi - lo (counter_matches)."""
         return {k: (b.lo, b.hi) for k, b in self.chans[ch].cnt.items()}
+
+    def counter_deposit(self, ch, name, value):
+        """The testbench forced counter name to value (backdoor): count on from there."""
+        b = self.chans[ch].cnt[name]
+        b.lo = b.hi = value
 
     def uncertain(self, ch):
         """Names of expectations the model cannot give exactly: subset of
@@ -766,3 +773,7 @@ def merge_ranges(ranges):
         else:
             out.append((lo, hi))
     return out
+
+
+def counter_matches(value, lo, hi):
+    return (value - lo) % (1 << 32) <= hi - lo

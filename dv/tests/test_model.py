@@ -8,7 +8,8 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from fdm_cfg import CFGS, CTRL_ENABLE, CTRL_SOFT_RESET, CTRL_STALL, Cause, Flag, State  # noqa: E402
-from fdm_model import FdmModel, RawPacket  # noqa: E402
+from fdm_irq_model import IrqModel  # noqa: E402
+from fdm_model import FdmModel, RawPacket, counter_matches  # noqa: E402
 
 RING = 0x1000
 BUF = 0x10000
@@ -587,3 +588,35 @@ def test_wb_reset_restores_register_defaults():
     for name, want in expected.items():
         assert m.reg_read(0, name) == want, f"{name} after wb_rstn"
     assert (m.irq.enable, m.irq.time_pre, m.irq.status) == (0, 0, 0)
+
+
+def test_irq_count_changed_mid_count():
+    """Completions since the last interrupt reach a lowered IRQ_COUNT at the write; a
+    raised one waits for more; IRQ_TIME lowered below the wait so far is due at once."""
+    irq = IrqModel(2)
+    irq.write_count(1, 8)
+    irq.head_seen(1, 5, now=100)
+    irq.write_count(1, 6)
+    assert irq.status == 0 and irq.chans[1].pending == 5
+    irq.write_count(1, 5)
+    assert irq.status == 1 << 1 and irq.chans[1].pending == 0
+    irq.write_status(0xFFFF_FFFF)
+    irq.write_count(1, 0)
+    irq.write_time_pre(9)                    # a tick every 10 cycles
+    irq.write_time(1, 50)
+    irq.head_seen(1, 6, now=200)
+    assert irq.time_window(1) == (200 + 49 * 10, 200 + 50 * 10)
+    irq.write_time(1, 3)
+    assert irq.time_window(1) == (220, 230) and irq.advance(1, now=300)
+    assert irq.status == 1 << 1
+
+
+def test_counters_wrap():
+    """Counters are 32-bit and wrapping: bounds carried past 2^32 still match."""
+    m = FdmModel(CFGS["min"])
+    m.counter_deposit(0, "DROP_RUNT", 0xFFFF_FFFE)
+    for _ in range(3):
+        m.chans[0].cnt["DROP_RUNT"].add()
+    lo, hi = m.counter_bounds(0)["DROP_RUNT"]
+    assert counter_matches(1, lo, hi) and not counter_matches(0xFFFF_FFFF, lo, hi)
+    assert m.reg_read(0, "CNT_DROP_RUNT") == 1

@@ -122,7 +122,7 @@ def build(cfg):
     sources, includes = file_list()
     return build_model(
         top_build_dir(cfg),
-        sources=sources + [DV / "tb" / "fdm_tb.sv"],
+        sources=sources + [DV / "tb" / "fdm_tb.sv", DV / "tb" / "fdm_tb_backdoor.vlt"],
         includes=includes,
         hdl_toplevel="fdm_tb",
         defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},

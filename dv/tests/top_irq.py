@@ -8,7 +8,7 @@ from cocotb.utils import get_sim_time
 import fdm_cfg
 from fdm_cfg import Cause, State
 from fdm_env import WB_CLK_NS, FdmEnv, test_seed
-from fdm_irq_model import CROSSING_CYCLES, ERR_LSB
+from fdm_irq_model import CROSSING_CYCLES, ERR_LSB, IrqModel
 
 # Tolerance: a status bit may follow its cause on the bus by up to CROSSING_CYCLES wb_clk
 # cycles (HEAD or state through the handshake synchronizer, coalescer, status flop), plus
@@ -280,3 +280,134 @@ async def error_bit_on_short_halt(dut):
     sts = await env.ch_read(ch, "STATUS")
     assert sts & 0x7 == State.DISABLED and (sts >> 8) & 0xF == Cause.DATA_DECERR, \
         f"STATUS {sts:#x}: expected DISABLED with cause DATA_DECERR kept"
+
+
+# ------------------------------------------------------------------ limits changed mid-count
+
+def replay(irq, ch, events, end):
+    """Completion-bit windows (lo, hi, cause) from events in time order: (t0, t1, kind,
+    value), kind "cpl" (value HEAD), "count" or "time" (a register write between t0 and
+    its ACK at t1). A write that makes the bit due sets it at once, and a time threshold
+    already passed at a write falls due at that write."""
+    windows = []
+    events = list(events)
+    since = 0
+    while True:
+        window = irq.time_window(ch)
+        nxt = events[0][0] if events else None
+        if window is not None:
+            lo, hi = max(window[0], since), max(window[1], since) + TOLERANCE
+            if nxt is None or lo <= nxt:
+                assert nxt is None or hi < nxt, \
+                    f"stimulus: an event at {nxt} falls inside the time window ({lo}, {hi})"
+                if lo > end:
+                    break
+                windows.append((lo, hi, "time"))
+                irq.fired(ch)
+                continue
+        if nxt is None:
+            break
+        t0, t1, kind, value = events.pop(0)
+        since = t0
+        if kind == "cpl":
+            if irq.head_seen(ch, value, t0):
+                windows.append((t0, t1 + TOLERANCE, "count"))
+        elif kind == "count":
+            pending = irq.chans[ch].pending
+            irq.write_count(ch, value)
+            if pending and irq.chans[ch].pending == 0:
+                windows.append((t0, t1 + TOLERANCE, "count write"))
+        else:
+            irq.write_time(ch, value)
+    return windows
+
+
+class LimitCase:
+    """One channel with a coalescer; packets one at a time, IRQ_COUNT and IRQ_TIME
+    rewritten between them, every event logged for the replay."""
+
+    def __init__(self, env, ch, records):
+        self.env = env
+        self.ch = ch
+        self.records = records
+        self.writes = []
+        self.sent = 0
+
+    async def packet(self, gap_ns=0):
+        await Timer(gap_ns + 1, unit="ns")
+        await self.env.send(self.ch, self.env.rng.randbytes(self.env.rng.randint(8, 120)))
+        self.sent += 1
+        await self.records.wait_count(self.sent)
+
+    async def write(self, name, value, wait_ns=0):
+        await Timer(wait_ns + 1, unit="ns")
+        t0 = now_cycles()
+        await self.env.ch_write(self.ch, name, value, check=False)
+        self.writes.append((t0, now_cycles(), "count" if name == "IRQ_COUNT" else "time", value))
+
+    def events(self):
+        cpl = [(t, t, "cpl", k + 1) for k, t in enumerate(self.records.times)]
+        return sorted(cpl + self.writes)
+
+
+async def limit_case(dut, seed, count, time, time_pre, steps, label):
+    env = FdmEnv(dut, test_seed(seed))
+    await env.start()
+    ch = env.cfg.num_ch - 1
+    await setup(env, ch, count, time, time_pre, 20)
+    records = RecordWatch(env, ch)
+    irq = IrqWatch(env)
+    case = LimitCase(env, ch, records)
+    await steps(case)
+    await Timer(3000, unit="ns")
+    replay_irq = IrqModel(env.cfg.num_ch)
+    replay_irq.write_time_pre(time_pre)
+    replay_irq.write_count(ch, count)
+    replay_irq.write_time(ch, time)
+    windows = replay(replay_irq, ch, case.events(), now_cycles())
+    match(windows, irq.rises, label)
+    await env.check()
+    return windows
+
+
+@cocotb.test()
+async def count_changed_mid_count(dut):
+    """IRQ_COUNT 8 with five completions pending: lowered to 6 nothing, to 5 fires at the
+    write; raised from 4 to 10 with three pending, the tenth fires; 0 stops counting."""
+    async def steps(case):
+        for _ in range(5):
+            await case.packet(1500)
+        await case.write("IRQ_COUNT", 6, 1000)
+        await case.write("IRQ_COUNT", 5, 2000)
+        await case.write("IRQ_COUNT", 4, 2000)
+        for _ in range(3):
+            await case.packet(1500)
+        await case.write("IRQ_COUNT", 10, 1000)
+        for _ in range(7):
+            await case.packet(1200)
+        await case.write("IRQ_COUNT", 0, 1000)
+        for _ in range(2):
+            await case.packet(1200)
+
+    windows = await limit_case(dut, 8106, 8, 0, 0, steps, "count changed")
+    assert [kind for *_, kind in windows] == ["count write", "count"], windows
+
+
+@cocotb.test()
+async def time_changed_mid_count(dut):
+    """Ticks of 10 cycles. IRQ_TIME 200 lowered to 20 after about 30 ticks of waiting
+    fires at the write; raised from 20 to 60 after 5 ticks, fires at 60; set to 0 while
+    waiting, then to 5, fires at the write."""
+    async def steps(case):
+        await case.packet(500)
+        await case.write("IRQ_TIME", 20, 3000)
+        await Timer(2000, unit="ns")
+        await case.packet(500)
+        await case.write("IRQ_TIME", 60, 500)
+        await Timer(9000, unit="ns")
+        await case.packet(500)
+        await case.write("IRQ_TIME", 0, 300)
+        await case.write("IRQ_TIME", 5, 3000)
+
+    windows = await limit_case(dut, 8107, 0, 200, 9, steps, "time changed")
+    assert len(windows) == 3, windows
