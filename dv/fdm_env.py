@@ -219,6 +219,8 @@ class FdmEnv:
         self.guards = []       # (lo, hi) guard bands, filled with GUARD_VALUE
         self.buffers = {ch: [] for ch in range(self.cfg.num_ch)}
         self._next_buf = BUF_REGION
+        self.addr_base = 0     # rings and buffers go at addr_base + the regions above
+        self._regions = {}     # addr_base -> end of its buffers, for bases left behind
         self.packets_seen = {ch: 0 for ch in range(self.cfg.num_ch)}
 
     # ---------------------------------------------------------------- start-up
@@ -395,6 +397,13 @@ class FdmEnv:
 
     # ------------------------------------------------------------------ memory
 
+    def set_addr_base(self, base):
+        """Rings and buffers set up from now on go at base + the usual regions. The RAM
+        aliases modulo its size, so bases must keep the regions apart in it."""
+        self._regions[self.addr_base] = self._next_buf
+        self.addr_base = base
+        self._next_buf = self._regions.pop(base, base + BUF_REGION)
+
     def backdoor_write(self, addr, data):
         self.mem.write(addr, bytes(data))
         for k, b in enumerate(data):
@@ -408,7 +417,7 @@ class FdmEnv:
         else:
             start = at
         lo, hi = start - GUARD_BYTES, start + length + GUARD_BYTES
-        assert lo >= BUF_REGION - GUARD_BYTES, "buffer below the buffer region"
+        assert lo >= self.addr_base + BUF_REGION - GUARD_BYTES, "buffer below the buffer region"
         self.backdoor_write(lo, bytes([GUARD_VALUE]) * GUARD_BYTES)
         self.backdoor_write(start + length, bytes([GUARD_VALUE]) * GUARD_BYTES)
         self.guards.append((lo, start))
@@ -421,7 +430,7 @@ class FdmEnv:
     async def setup_channel(self, ch, ring_log2=6, stall=True, weight=None, runt_min=None,
                             idle_gap=None, max_burst=None, enable=True):
         """Program ring and channel registers, then enable; TAIL stays 0."""
-        base = RING_REGION + RING_STRIDE * ch
+        base = self.addr_base + RING_REGION + RING_STRIDE * ch
         self.ring_base[ch] = base
         self.ring_log2[ch] = ring_log2
         await self.ch_write(ch, "RING_BASE_LO", base & 0xFFFF_FFFF)
@@ -541,13 +550,21 @@ class FdmEnv:
         """Every byte in the rings and buffers span: the model's expected bytes, else what
         the testbench put there (guard bands, descriptors) or zero; unknown ranges skipped."""
         runs = self.model.expected_runs()
+        regions = dict(self._regions)
+        regions[self.addr_base] = self._next_buf
+        bases = sorted(regions)
+        for base, top in zip(bases, bases[1:] + [None]):   # a base's span ends at the next
+            mine = [(lo, d) for lo, d in runs if base <= lo and (top is None or lo < top)]
+            self._check_span(errors, base + RING_REGION, regions[base], mine)
+
+    def _check_span(self, errors, span_lo, next_buf, runs):
         unknown = self.model.unknown_ranges()
         allowed = self.model.allowed_ranges()
-        span_lo = RING_REGION
-        span_hi = max([self._next_buf] + [lo + len(d) for lo, d in runs]) + 0x1000
+        span_hi = max([next_buf] + [lo + len(d) for lo, d in runs]) + 0x1000
         want = bytearray(span_hi - span_lo)
         for addr, b in self.backdoor.items():
-            want[addr - span_lo] = b
+            if span_lo <= addr < span_hi:
+                want[addr - span_lo] = b
         for lo, data in runs:
             assert span_lo <= lo and lo + len(data) <= span_hi, f"expected bytes at {lo:#x}"
             want[lo - span_lo:lo - span_lo + len(data)] = data
@@ -564,6 +581,8 @@ class FdmEnv:
                               f"{want[addr - span_lo]:#04x} ({where} the allowed ranges)")
             errors.append(f"{len(bad)} wrong bytes in [{span_lo:#x}, {span_hi:#x})")
         for lo, hi in self.guards:
+            if not span_lo <= lo < span_hi:
+                continue
             data = actual[lo - span_lo:hi - span_lo]
             hit = [lo + k for k, b in enumerate(data) if b != GUARD_VALUE]
             if hit:
