@@ -755,6 +755,14 @@ class FdmModel:
         b = self.chans[ch].cnt[name]
         b.lo = b.hi = value
 
+    def index_deposit(self, ch, index):
+        """The testbench forced the core's ring indices of a DISABLED, idle channel to
+        index (backdoor): HEAD and the next descriptor count on from there."""
+        c = self.chans[ch]
+        assert c.state == State.DISABLED and not c.inflight and not c.pending
+        c.head = c.head_floor = c.claim = index
+        c.descs = {}
+
     def uncertain(self, ch):
         """Names of expectations the model cannot give exactly: subset of
         {"head", "cause", "err_index", "state"}; counters: see counter_bounds."""

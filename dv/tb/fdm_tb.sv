@@ -122,6 +122,11 @@ module fdm_tb
   initial $assertoff;
   // A random initial 1 on aresetn reads as an edge at time 0: skip that one.
   always @(posedge aresetn) if ($time > 0) $asserton;
+  // A backdoor deposit (the wrap tests) jumps over the invariants that it breaks: the
+  // test raises this around the deposit.
+  logic tb_assert_off = 1'b0;
+  always @(posedge tb_assert_off) $assertoff;
+  always @(negedge tb_assert_off) $asserton;
 
   logic [7:0]        ch_clk;
   logic [7:0]        ch_rstn;

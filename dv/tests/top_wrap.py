@@ -1,9 +1,11 @@
-"""Wrap-around of the 32-bit event counters and of the 64-bit time stamp. Neither wraps
-by traffic in a simulation, so the testbench deposits a value just below the wrap and the
-traffic that follows carries it over, checked against the model."""
+"""Wrap-around of the 32-bit event counters, the 64-bit time stamp and the 16-bit ring
+index (HEAD). None wraps by traffic in a simulation, so the testbench deposits a value
+just below the wrap and the traffic that follows carries it over, checked against the
+model."""
 import cocotb
-from cocotb.triggers import Timer
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
+from fdm_cfg import CTRL_ENABLE
 from fdm_env import FdmEnv, cfg_from_env, test_seed
 from fdm_model import COUNTERS
 from top_ingress import (FETCH_NS, bad_channel_plan, change_from, clean_beats, wait_for,
@@ -114,3 +116,52 @@ async def time_stamp_wrap(dut):
         stamps = [r["ts"] for r in env.model.records(ch)]
         assert min(stamps) < 1 << 20 and max(stamps) > (1 << 64) - (1 << 20), \
             f"ch{ch}: time stamps {[hex(t) for t in stamps]} do not straddle the wrap"
+
+
+def deposit_indices(env, ch, index):
+    """Backdoor: the core's ring indices of channel ch (public in fdm_tb_backdoor.vlt)."""
+    chctl = env.dut.u_dut.u_cpl.gen_ch[ch].u_chctl
+    for name in ("head_q", "pkt_idx_q", "rec_idx_q"):
+        getattr(chctl, name).value = index
+    desc = env.dut.u_dut.u_desc
+    desc.fetch_q[ch].value = index
+    desc.fill_idx_q[ch].value = index
+    env.model.index_deposit(ch, index)
+    env.tail[ch] = index
+
+
+@cocotb.test()
+async def head_wrap(dut):
+    """HEAD 0xFFFF -> 0 takes 65,536 completions by traffic. With every channel DISABLED
+    and idle, the testbench deposits 0xFFFA into HEAD, the B-side packet and record
+    indices and the fetch and fill indices, with the RTL assertions held off for those
+    cycles; software posts eight descriptors from there, sets TAIL to 0x0002 and
+    enables: HEAD, records and slots carry across the wrap."""
+    env = FdmEnv(dut, test_seed(9403))
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    start = 0xFFFA
+    dut.tb_assert_off.value = 1   # the deposit breaks "HEAD moves by one" (a_head_hold)
+    await RisingEdge(dut.aclk)
+    for ch in range(cfg.num_ch):
+        deposit_indices(env, ch, start)
+    await ClockCycles(dut.aclk, 4)
+    dut.tb_assert_off.value = 0
+    await Timer(500, unit="ns")
+    for ch in range(cfg.num_ch):
+        assert await env.ch_read(ch, "HEAD") == start, "HEAD deposit did not reach HEAD"
+        await env.setup_channel(ch, ring_log2=3, enable=False)
+        await env.post_buffers(ch, [128] * 8, range(0, cfg.beat_bytes, 4))
+        env.ctrl[ch] |= CTRL_ENABLE
+        await env.ch_write(ch, "CTRL", env.ctrl[ch], check=False)
+    tasks = []
+    for ch in range(cfg.num_ch):
+        async def stream(ch=ch):
+            for _ in range(8):
+                await env.send(ch, rng.randbytes(rng.randint(1, 128)))
+        tasks.append(cocotb.start_soon(stream()))
+    for task in tasks:
+        await task
+    await env.check()
+    for ch in range(cfg.num_ch):
+        assert await env.ch_read(ch, "HEAD") == 2
