@@ -1,6 +1,7 @@
 """Corner cases the rest of the suite does not reach: an error B while PAUSED, a soft reset
 from PAUSED, a soft-reset request that meets a stream reset, the idle-gap close while
-TREADY is low, a last beat that leaves a partial row, and a full packet-status FIFO."""
+TREADY is low, a last beat that leaves a partial row, a full packet-status FIFO, and a
+record due on every channel when wb_rstn drains them all."""
 import cocotb
 from cocotb.triggers import Timer
 
@@ -115,26 +116,36 @@ async def soft_reset_request_meets_stream_reset(dut):
 
 @cocotb.test()
 async def idle_close_while_tready_low(dut):
-    """Stall policy and no descriptor: a packet without TLAST backs up in the skid with
-    TREADY low, then its source goes idle past IDLE_GAP. The close is taken while TREADY
-    is low and travels with the held beat once a descriptor is posted; NO_TLAST."""
+    """Stall policy and no descriptor: a two-beat packet without TLAST fills the skid (the
+    first beat held, TREADY low), then its source goes idle past IDLE_GAP, so the close is
+    taken while TREADY is low. First it must close the packet alone once a descriptor is
+    posted (NO_TLAST); then the next packet starts while the close still waits, and the
+    close travels with that packet's first beat."""
     idle_gap = 8
     env = FdmEnv(dut, test_seed(9504), bad_channels=(0,))
     await env.start()
     ch, src, rng = 0, env.sources[0], env.rng
     await env.setup_channel(ch, ring_log2=3, stall=True, idle_gap=idle_gap)
     await Timer(1000, unit="ns")
-    src.send_nowait(src.no_tlast(rng.randbytes(24), idle_gap + 40))
+    src.send_nowait(src.no_tlast(rng.randbytes(8), idle_gap + 40))
     await Timer(1500, unit="ns")
-    assert not src.idle, "packet accepted with no descriptor posted"
-    for n in (24, 48):
+    assert await env.ch_read(ch, "HEAD") == 0, "packet completed with no descriptor posted"
+    env.post(ch, env.alloc(16), 16)
+    await env.write_tail(ch)
+    await src.wait()
+    await wait_head(env, ch)   # closed by the idle gap alone, not by a next packet
+    assert [r["flags"] for r in env.model.records(ch)] == [fdm_cfg.Flag.NO_TLAST]
+
+    src.send_nowait(src.no_tlast(rng.randbytes(8), idle_gap + 20))
+    src.send_nowait(src.good(rng.randbytes(40)))
+    await Timer(1500, unit="ns")
+    for n in (16, 48):
         env.post(ch, env.alloc(n), n)
     await env.write_tail(ch)
     await src.wait()
-    await src.send(src.good(rng.randbytes(48)))
     await wait_head(env, ch)
     flags = [r["flags"] for r in env.model.records(ch)]
-    assert flags == [fdm_cfg.Flag.NO_TLAST, 0], f"model saw flags {flags}"
+    assert flags == [fdm_cfg.Flag.NO_TLAST] * 2 + [0], f"model saw flags {flags}"
     await env.check()
     await env.check_counters(ch, "end")
 
@@ -183,4 +194,49 @@ async def status_fifo_full(dut):
         await env.send(ch, env.rng.randbytes(4))
     await Timer(2000, unit="ns")
     env.mem.set_backpressure(aw=0.0)
+    await env.check()
+
+
+async def wait_count(what, log, n, timeout_ns=20_000):
+    await wait_for(what, lambda: len(log) >= n, timeout_ns)
+
+
+@cocotb.test()
+async def records_due_on_every_channel_then_control_reset(dut):
+    """B latency fixed, so Bs return in AW order. The first channel sends more packets
+    than the record path can take while AW is held, the others one each; once every data
+    AW is in, AWREADY is held low and the Bs return: every channel has a record due at
+    once. wb_rstn then drains all channels together, releasing their handed slots in one
+    cycle; with AW let go, the channels are set up again and run."""
+    env = FdmEnv(dut, test_seed(9507), mem_args={"b_latency": (600, 600)})
+    await env.start()
+    cfg, rng = env.cfg, env.rng
+    first_count = min(4, cfg.wr_slots - cfg.cpl_reserve - (cfg.num_ch - 1))
+    counts = [first_count] + [1] * (cfg.num_ch - 1)
+    for ch in range(cfg.num_ch):
+        await env.setup_channel(ch, ring_log2=3)
+        await env.post_buffers(ch, [64] * counts[ch])
+    await Timer(FETCH_NS, unit="ns")
+    for _ in range(counts[0]):
+        await env.send(0, rng.randbytes(48))
+    await wait_count("channel 0's data AWs", env.mem.aw_log, counts[0])
+    for ch in range(1, cfg.num_ch):
+        await env.send(ch, rng.randbytes(48))
+    await wait_count("every data AW", env.mem.aw_log, sum(counts))
+    env.mem.set_backpressure(aw=1.0)
+    await wait_count("every data B", env.mem.b_log, sum(counts))
+    await Timer(200, unit="ns")
+    assert len(env.mem.aw_log) <= sum(counts) + 1, "records went out with AWREADY low"
+    async with env.bus.lock:   # no Wishbone cycle across the control reset
+        await env.pulse_wb_rstn()
+    env.mem.set_backpressure(aw=0.0)
+    await Timer(20_000, unit="ns")
+    for ch in range(cfg.num_ch):
+        assert (await status(env, ch))[0] == State.DISABLED
+    for ch in range(cfg.num_ch):
+        env.buffers[ch] = []
+        await env.setup_channel(ch, ring_log2=3)
+        await env.post_buffers(ch, [128])
+    for ch in range(cfg.num_ch):
+        await env.send(ch, rng.randbytes(100))
     await env.check()
