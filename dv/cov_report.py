@@ -1,6 +1,6 @@
 """Per-module coverage report of rtl/ from merged Verilator coverage files, one per
 configuration, against the exclusion list; exits non-zero when a target is missed."""
-import fnmatch
+import re
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -64,7 +64,8 @@ def group_bits(keys):
 
 def parse_exclusions(path):
     """Lines `configs | kind | module | match | reason`; match is text on the source
-    line (line, branch, expr), a glob on the signal bit (toggle) or the cover's name."""
+    line (line, branch, expr; "text @ arm" takes one arm of it), a signal pattern
+    (toggle, see toggle_match) or the cover's name."""
     rules = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         if not raw.strip() or raw.lstrip().startswith("#"):
@@ -77,6 +78,19 @@ def parse_exclusions(path):
                       "kind": fields[1], "module": fields[2], "match": fields[3],
                       "reason": fields[4], "used": set()})
     return rules
+
+
+def toggle_match(pattern, signal):
+    """pattern: a signal name where * stands for anything, optionally ending in [lo:hi],
+    a range of the last index: gen_ch[*].pk_bytes[14:31]."""
+    m = re.fullmatch(r"(.*)\[(\d+):(\d+)\]", pattern)
+    base, bits = (m.group(1), (int(m.group(2)), int(m.group(3)))) if m else (pattern, None)
+    regex = ".*".join(re.escape(part) for part in base.split("*"))
+    if bits is None:
+        return re.fullmatch(regex, signal) is not None
+    m = re.fullmatch(r"(.*)\[(\d+)\]", signal)
+    return bool(m) and bits[0] <= int(m.group(2)) <= bits[1] and \
+        re.fullmatch(regex, m.group(1)) is not None
 
 
 _source_lines = {}
@@ -95,11 +109,12 @@ def excluded_by(rules, cfg, key):
         if cfg not in rule["configs"] or rule["kind"] != kind or rule["module"] != module:
             continue
         if kind == "toggle":
-            hit = fnmatch.fnmatchcase(comment, rule["match"])
+            hit = toggle_match(rule["match"], comment)
         elif kind == "user":
             hit = comment == rule["match"]
-        else:
-            hit = rule["match"] in source_line(name, line)
+        else:   # source text, and after " @ " the arm (if, else, cond_then, ...) alone
+            text, _, arm = rule["match"].partition(" @ ")
+            hit = text in source_line(name, line) and (not arm or arm == comment)
         if hit:
             rule["used"].add(cfg)
             return rule
