@@ -147,7 +147,10 @@ def run_module(runner, cfg, module, top, build_dir):
         if path not in sys.path:
             sys.path.insert(0, path)
     coverage_file = build_dir / module / "coverage.dat"
-    plusargs = [f"+verilator+coverage+file+{coverage_file}"] if COVERAGE else []
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"]
+    if COVERAGE:
+        # Zero initial state: a random power-up value would count as a toggle.
+        plusargs = ["+verilator+rand+reset+0", f"+verilator+coverage+file+{coverage_file}"]
     coverage_file.unlink(missing_ok=True)  # a stale file would be merged as this run's
     runner.test(
         test_module=module,
@@ -155,7 +158,7 @@ def run_module(runner, cfg, module, top, build_dir):
         hdl_toplevel_lang="verilog",  # the runner knows it only after its own build()
         build_dir=build_dir,
         test_dir=build_dir / module,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"] + plusargs,
+        plusargs=plusargs,
         extra_env={"FDM_CFG": cfg},
         timescale=("1ns", "1ps"),
     )
