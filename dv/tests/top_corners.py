@@ -125,16 +125,23 @@ async def idle_close_while_tready_low(dut):
     env = FdmEnv(dut, test_seed(9504), bad_channels=(0,))
     await env.start()
     ch, src, rng = 0, env.sources[0], env.rng
-    await env.setup_channel(ch, ring_log2=3, stall=True, idle_gap=idle_gap)
+    # First a clean packet under the largest IDLE_GAP, so every gap counter bit moves.
+    await env.setup_channel(ch, ring_log2=3, stall=True, idle_gap=0xFFFF)
+    env.post(ch, env.alloc(64), 64)
+    await env.write_tail(ch)
+    await Timer(1000, unit="ns")
+    await src.send(src.good(rng.randbytes(64)))
+    await wait_head(env, ch)
+    await env.ch_write(ch, "IDLE_GAP", idle_gap)
     await Timer(1000, unit="ns")
     src.send_nowait(src.no_tlast(rng.randbytes(8), idle_gap + 40))
     await Timer(1500, unit="ns")
-    assert await env.ch_read(ch, "HEAD") == 0, "packet completed with no descriptor posted"
+    assert await env.ch_read(ch, "HEAD") == 1, "packet completed with no descriptor posted"
     env.post(ch, env.alloc(16), 16)
     await env.write_tail(ch)
     await src.wait()
     await wait_head(env, ch)   # closed by the idle gap alone, not by a next packet
-    assert [r["flags"] for r in env.model.records(ch)] == [fdm_cfg.Flag.NO_TLAST]
+    assert [r["flags"] for r in env.model.records(ch)] == [0, fdm_cfg.Flag.NO_TLAST]
 
     src.send_nowait(src.no_tlast(rng.randbytes(8), idle_gap + 20))
     src.send_nowait(src.good(rng.randbytes(40)))
@@ -145,7 +152,7 @@ async def idle_close_while_tready_low(dut):
     await src.wait()
     await wait_head(env, ch)
     flags = [r["flags"] for r in env.model.records(ch)]
-    assert flags == [fdm_cfg.Flag.NO_TLAST] * 2 + [0], f"model saw flags {flags}"
+    assert flags == [0] + [fdm_cfg.Flag.NO_TLAST] * 2 + [0], f"model saw flags {flags}"
     await env.check()
     await env.check_counters(ch, "end")
 

@@ -5,8 +5,8 @@ model."""
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-from fdm_cfg import CTRL_ENABLE
-from fdm_env import FdmEnv, cfg_from_env, test_seed
+from fdm_cfg import CTRL_ENABLE, Cause, State
+from fdm_env import FdmEnv, cfg_from_env, status, test_seed
 from fdm_model import COUNTERS
 from top_ingress import (FETCH_NS, bad_channel_plan, change_from, clean_beats, wait_for,
                          wait_head, withdraw_from)
@@ -136,7 +136,9 @@ async def head_wrap(dut):
     and idle, the testbench deposits 0xFFFA into HEAD, the B-side packet and record
     indices and the fetch and fill indices, with the RTL assertions held off for those
     cycles; software posts eight descriptors from there, sets TAIL to 0x0002 and
-    enables: HEAD, records and slots carry across the wrap."""
+    enables: HEAD, records and slots carry across the wrap. The last channel's third
+    descriptor is unowned, so it halts with ERR_INDEX 0xFFFC. All are then soft reset
+    and started again."""
     env = FdmEnv(dut, test_seed(9403))
     await env.start()
     cfg, rng = env.cfg, env.rng
@@ -148,20 +150,36 @@ async def head_wrap(dut):
     await ClockCycles(dut.aclk, 4)
     dut.tb_assert_off.value = 0
     await Timer(500, unit="ns")
+    halt_ch = cfg.num_ch - 1   # halts on an unowned descriptor at 0xFFFC: ERR_INDEX
     for ch in range(cfg.num_ch):
         assert await env.ch_read(ch, "HEAD") == start, "HEAD deposit did not reach HEAD"
         await env.setup_channel(ch, ring_log2=3, enable=False)
-        await env.post_buffers(ch, [128] * 8, range(0, cfg.beat_bytes, 4))
+        for k in range(8):
+            env.post(ch, env.alloc(128), 128, own=not (ch == halt_ch and k == 2))
+        await env.write_tail(ch)
         env.ctrl[ch] |= CTRL_ENABLE
         await env.ch_write(ch, "CTRL", env.ctrl[ch], check=False)
     tasks = []
     for ch in range(cfg.num_ch):
         async def stream(ch=ch):
-            for _ in range(8):
+            for _ in range(2 if ch == halt_ch else 8):
                 await env.send(ch, rng.randbytes(rng.randint(1, 128)))
         tasks.append(cocotb.start_soon(stream()))
     for task in tasks:
         await task
     await env.check()
     for ch in range(cfg.num_ch):
-        assert await env.ch_read(ch, "HEAD") == 2
+        want = 0xFFFC if ch == halt_ch else 2
+        assert await env.ch_read(ch, "HEAD") == want
+    assert await status(env, halt_ch) == (State.HALTED, Cause.DESC_UNOWNED)
+    assert await env.ch_read(halt_ch, "ERR_INDEX") == 0xFFFC
+    # Soft reset (the coalescer re-baselines from its saturated count) and start again.
+    for ch in range(cfg.num_ch):
+        await env.soft_reset_request(ch)
+    for ch in range(cfg.num_ch):
+        await env.soft_reset_wait(ch)
+        env.buffers[ch] = []
+        await env.setup_channel(ch, ring_log2=3)
+        await env.post_buffers(ch, [64])
+        await env.send(ch, rng.randbytes(40))
+    await env.check()
