@@ -137,11 +137,15 @@ def report(cfg, path, rules):
     # per module and kind: [hit, total, excluded]
     table = defaultdict(lambda: {k: [0, 0, 0] for k in KINDS})
     unhit = []
+    hit_excluded = []  # an excluded point that was hit: its reason does not hold
     for key, count in sorted(counted.items()):
         kind, module = key[0], key[1]
         cell = table[module][kind]
-        if excluded_by(rules, cfg, key):
+        rule = excluded_by(rules, cfg, key)
+        if rule:
             cell[2] += 1
+            if count and kind != "expr":
+                hit_excluded.append((rule["where"], key))
             continue
         cell[1] += 1
         if count:
@@ -168,7 +172,8 @@ def report(cfg, path, rules):
             print(f"  not hit: {cfg} {kind} {module} {name}:{line}.{column} {comment}")
     for (module, signal), bits in sorted(group_bits(k for k in unhit if k[0] == "toggle").items()):
         print(f"  not toggled: {cfg} {module} {signal} {bits}")
-    misses = []
+    misses = [f"{where}: excluded but hit in {cfg}: {key[0]} {key[1]} {key[2]}:{key[3]} {key[5]}"
+              for where, key in hit_excluded]
     for kind, target in TARGETS.items():
         hit, total, _ = totals[kind]
         if percent(hit, total) < target:
