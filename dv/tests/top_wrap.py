@@ -90,23 +90,26 @@ async def counters_wrap(dut):
 
 @cocotb.test()
 async def time_stamp_wrap(dut):
-    """Each channel's time base deposited about 60 stream cycles below 2^64; packets sent
-    across the wrap carry time stamps on both sides of it into their records."""
+    """Each channel's time base deposited about 60 stream cycles below 2^64. The first
+    packet waits for its descriptor (stall policy), so beats with time stamps just below
+    the wrap sit in the skid; the fourth waits again after the wrap. Records carry time
+    stamps from both sides of it."""
     env = FdmEnv(dut, test_seed(9402))
     await env.start()
     cfg, rng = env.cfg, env.rng
-    per_ch = 6
     for ch in range(cfg.num_ch):
-        await env.setup_channel(ch, ring_log2=4)
-        await env.post_buffers(ch, [128] * per_ch, range(0, cfg.beat_bytes, 4))
+        await env.setup_channel(ch, ring_log2=4, stall=True)
     await Timer(FETCH_NS, unit="ns")
     for ch in range(cfg.num_ch):
         dut._id(f"gen_ts[{ch}]", extended=False).ts_q.value = (1 << 64) - 60 - 7 * ch
     tasks = []
     for ch in range(cfg.num_ch):
         async def stream(ch=ch):
-            for _ in range(per_ch):
-                await env.send(ch, rng.randbytes(rng.randint(4, 128)))
+            for k in range(6):
+                await env.send(ch, rng.randbytes(rng.randint(16, 128)))
+                if k % 3 == 0:   # held in the skid until its descriptors are posted
+                    await Timer(300, unit="ns")
+                    await env.post_buffers(ch, [128] * 3, range(0, cfg.beat_bytes, 4))
                 await Timer(rng.randint(100, 400), unit="ns")
         tasks.append(cocotb.start_soon(stream()))
     for task in tasks:
