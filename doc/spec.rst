@@ -652,8 +652,23 @@ lists tests; it records no results.
      - ``top_resets::short_stream_reset_pulse``, ``short_control_reset_pulse``, ``stream_reset_fall_at_16_phases``, ``block_reset_min_width_at_8_phases``
    * - ``aresetn`` below the input rule (known issue)
      - ``top_resets_runt::short_block_reset_pulse``
+   * - pipelined Wishbone: CYC held, a new STB every cycle, each ACK, ERR and read against
+       the model; W1C in every cycle meeting new events
+     - ``top_wb_pipe::back_to_back_register_traffic``, ``w1c_every_cycle_meets_completions``
+   * - IRQ_COUNT and IRQ_TIME changed mid-count
+     - ``top_irq::count_changed_mid_count``, ``time_changed_mid_count``
+   * - counter, time-stamp and HEAD wrap (testbench deposit just below the wrap)
+     - ``top_wrap::counters_wrap``, ``time_stamp_wrap``, ``head_wrap``
+   * - rings and buffers at the top of the address space, lengths near 2^32, RING_LOG2 15,
+       an all-ones DESC_RANGE descriptor; a 48 KiB packet
+     - ``top_addr::top_of_address_space_and_back``, ``packet_of_48_kib``
+   * - error B while PAUSED; soft reset from PAUSED; soft-reset request meeting ``s_rstn``;
+       idle close with TREADY low; last beat leaving a partial row; status FIFO under
+       AW back-pressure; records due on every channel at ``wb_rstn``
+     - ``top_corners::error_while_paused``, ``soft_reset_while_paused``, ``soft_reset_request_meets_stream_reset``, ``idle_close_while_tready_low``, ``last_beat_leaves_partial_row``, ``status_fifo_full``, ``records_due_on_every_channel_then_control_reset``
 
-Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
+Formal, mutant and synthesized-netlist runs have no make target yet; coverage is in
+`Coverage`_.
 
 Cover points
 ~~~~~~~~~~~~
@@ -697,8 +712,35 @@ cover point                         unit               event                    
 ``c_ring_wr_locked``                fdm_wb_ch          ring register written while enabled         exists
 =================================== ================== =========================================== ======
 
-The covers are counted by Verilator with ``--coverage-user`` in a coverage run, which
-has no make target yet.
+The covers are counted by ``make cover`` (`Coverage`_).
+
+Coverage
+--------
+
+``make cover`` runs the unit and top-level suites again on Verilator coverage builds
+(``--coverage-line --coverage-toggle --coverage-expr --coverage-user``, in
+``build/cov_main``, ``build/cov_min`` and ``build/cov_unit``), one configuration after
+the other, merges each configuration's runs with ``verilator_coverage`` and reports
+with ``dv/cov_report.py``: one line per module, one summary line per configuration.
+Each ``rtl/`` point counts once per configuration (instances and parameterized copies
+of a module merge; testbench files are not counted); a toggle bit counts once it has
+moved both ways. Coverage runs start from zero initial state, so that no power-up value
+counts as a toggle or reaches an arm that only a random flop value can.
+
+=================== =========================== ==============================================
+measure             target, per configuration   excluded, with the reason
+=================== =========================== ==============================================
+lines, branches     100 % of the reachable      constant arms, assertion-only code
+toggle bits         at least 95 %               bits that cannot move in simulation
+expressions         reported                    --
+cover points        every one hit               those that cannot be reached, with the reason
+=================== =========================== ==============================================
+
+The exclusions are in ``dv/cov_exclude.txt``, one line each: configurations, kind,
+module, the source text (or signal bits, or cover name) it matches, and the reason. The
+report fails on a missed target, a missing coverage type, a line it cannot parse, an
+exclusion that matches nothing, or an excluded point that was hit (its reason is then
+wrong).
 
 Departures from the architecture plan
 -------------------------------------

@@ -69,6 +69,11 @@ make lint test elab
   failures, listed below; they report XFAIL and do not fail the target.
 - `make elab`: Yosys `read_slang` on both configurations; fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make cover`: the unit and top-level suites again on Verilator coverage builds, one
+  configuration after the other, merged per configuration and reported per module by
+  `dv/cov_report.py` against the exclusion list `dv/cov_exclude.txt` (outside CI; the
+  targets and rules are in the specification's Coverage section). `COV_CFGS=min`
+  selects one configuration.
 - `make synth`: synthesis of robot-main for ASAP7 and OpenSTA (outside CI).
 
 Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` checks for them.
@@ -109,19 +114,19 @@ One line each: what, and why it stands.
   ideal clocks and no wire load (aclk +0.757 ns at 21 logic levels); placement,
   routing, hold, the fast corner and recovery/removal were not run, robot-min was not
   synthesized, and the fakeregfile macro library has one (typical) corner only.
-- Coverage, formal proofs, mutants and a gate-level run of the synthesized netlist have
-  no make target yet; the test plan's cover points are written as `cover property` in the
-  RTL, but which of them the suite hits is not measured (a scratch coverage run of two
-  modules hit 12 of 30).
+- Formal proofs, mutants and a gate-level run of the synthesized netlist have no make
+  target yet.
 - The completion unit's packet-info store holds 2 x write-slots packets per channel; the
   bound is asserted (`a_pkt_no_overflow`), not proven.
 - WRR weights are exact only while write slots or W are the bottleneck: other channels
   get grants out of turn while the owner refills its two-cycle sizing pipeline, so a
   single channel with bursts under three beats cannot fill W by itself.
-- The Wishbone slave is pipelined, but the testbench's cocotbext-wishbone
-  `WishboneMaster` (the served package nearest to a pipelined master) waits for each ACK
-  before the next STB, so back-to-back requests are not exercised.
-- Not exercised by any test: IRQ_COUNT or IRQ_TIME changed mid-count; counter wrap.
+- The register tests drive cocotbext-wishbone's `WishboneMaster` (the served package
+  nearest to a pipelined master), which waits for each ACK before the next STB;
+  back-to-back requests come from the testbench's own pipelined master
+  (`dv/fdm_wb_pipe.py`, `top_wb_pipe`).
+- Counter, time-stamp and HEAD wrap are tested from values the testbench deposits just
+  below the wrap (`top_wrap`), not reached by traffic.
 - PROTO, KEEP and NO_TLAST also count packets that were dropped (no descriptor or not
   running); the specification does not say either way, and model and RTL agree on this
   reading.
