@@ -90,7 +90,9 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 | record AW after the packet's last data B, max cycles: full load / light load / light load with 50 % AWREADY back-pressure | 6 / 6 / 10 | 6 / 6 / 7 | <= 64 | `make test` (`top_bench.throughput`, `latency`, `latency_awready_backpressure`) |
 | bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 163 / 128 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
-| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run | 7 min 48 s | | aim 10 min | `.ci/run` |
+| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run (before `top_addr`, `top_corners`, `top_wb_pipe`, `top_wrap` and the new `top_irq` cases; not rerun since) | 7 min 48 s | | aim 10 min | `.ci/run` |
+| coverage of `rtl/`: lines / branches / toggle bits / expressions (points counted; excluded) | 100 % of 274 / 100 % of 401 / 95.1 % of 24,438 / 96.4 % of 1,531 (excluded 4 / 5 / 1,176 / 0) | 100 % of 280 / 100 % of 410 / 95.0 % of 17,184 / 97.0 % of 1,113 (excluded 4 / 4 / 1,163 / 0) | 100 / 100 / 95 / - % | `make cover` |
+| cover points hit (of those that can be reached; unreachable ones excluded) | 30 of 32 (2 excluded) | 31 of 34 (2 excluded) | all | `make cover` |
 | cells / area / fakeregfile_128x64 macros | 178,192 / 36,565 um^2 / 38 | not run | - | `make synth` |
 | worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.757 / +3.019 / +6.087 / +0.773 ns | not run | >= 0 | `make synth` |
 
@@ -116,6 +118,23 @@ One line each: what, and why it stands.
   synthesized, and the fakeregfile macro library has one (typical) corner only.
 - Formal proofs, mutants and a gate-level run of the synthesized netlist have no make
   target yet.
+- `make cover` misses its cover-point target: `c_slots_all_used` is reachable only once
+  the write slots' record reserve is removed (an RTL change not yet made);
+  `c_release_many` needs a record read landing for a draining channel in the cycle before
+  a channel's first DRAINING cycle with a record due, a one-cycle alignment no test
+  produces; on robot-min `c_rec_drop` is not hit (with `rec_ready` tied high only its
+  read-landing term can fire; it is hit on robot-main).
+- Cover points that cannot be reached as built, excluded with the reason: `c_status_full`
+  (the status FIFO is as deep as the prefetch slots, so a last beat never finds it full;
+  the `st_full` term of `pk_ready` is then redundant: a mutant removing it survived) and
+  `c_all_rec_due` (`rec_ready` is tied high in `fdm_burst`, so records never queue; the
+  record queue's hold arms in `fdm_cpl` are constant too).
+- Toggle coverage is at its target with little margin (95.1 % / 95.0 %); packet
+  byte-count bits above 15 are excluded as not simulated (they need packets of 64 KiB and
+  more), and coverage runs start from zero initial state.
+- `top_corners.soft_reset_request_meets_stream_reset` reaches the DRAINING arm that takes
+  a soft-reset request, but a mutant that drops the request there survives: the core
+  then drains a second time, which no register shows.
 - The completion unit's packet-info store holds 2 x write-slots packets per channel; the
   bound is asserted (`a_pkt_no_overflow`), not proven.
 - WRR weights are exact only while write slots or W are the bottleneck: other channels
