@@ -663,9 +663,9 @@ lists tests; it records no results.
        an all-ones DESC_RANGE descriptor; a 48 KiB packet
      - ``top_addr::top_of_address_space_and_back``, ``packet_of_48_kib``
    * - error B while PAUSED; soft reset from PAUSED; soft-reset request meeting ``s_rstn``;
-       idle close with TREADY low; last beat leaving a partial row; status FIFO under
-       AW back-pressure; records due on every channel at ``wb_rstn``
-     - ``top_corners::error_while_paused``, ``soft_reset_while_paused``, ``soft_reset_request_meets_stream_reset``, ``idle_close_while_tready_low``, ``last_beat_leaves_partial_row``, ``status_fifo_full``, ``records_due_on_every_channel_then_control_reset``
+       idle close with TREADY low; last beat leaving a partial row; status FIFO full under
+       AW back-pressure; ``wb_rstn`` with every channel's records held behind AW
+     - ``top_corners::error_while_paused``, ``soft_reset_while_paused``, ``soft_reset_request_meets_stream_reset``, ``idle_close_while_tready_low``, ``last_beat_leaves_partial_row``, ``status_fifo_full``, ``records_held_by_aw_then_control_reset``
 
 Formal, mutant and synthesized-netlist runs have no make target yet; coverage is in
 `Coverage`_.

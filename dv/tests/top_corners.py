@@ -1,7 +1,7 @@
 """Corner cases the rest of the suite does not reach: an error B while PAUSED, a soft reset
 from PAUSED, a soft-reset request that meets a stream reset, the idle-gap close while
-TREADY is low, a last beat that leaves a partial row, a full packet-status FIFO, and a
-record due on every channel when wb_rstn drains them all."""
+TREADY is low, a last beat that leaves a partial row, a full packet-status FIFO, and
+wb_rstn with every channel's records held behind AW."""
 import cocotb
 from cocotb.triggers import Timer
 
@@ -188,8 +188,9 @@ async def last_beat_leaves_partial_row(dut):
 
 @cocotb.test()
 async def status_fifo_full(dut):
-    """AWREADY held low while eight one-beat packets arrive: the packet-status FIFO fills
-    and the next packet's last beat waits for an entry; then AW is let go."""
+    """AWREADY held low while eight one-beat packets arrive: the packet-status FIFO fills,
+    and the packet after it waits for a descriptor slot (a last beat never meets the full
+    FIFO, see c_status_full in dv/cov_exclude.txt); then AW is let go."""
     env = FdmEnv(dut, test_seed(9506))
     await env.start()
     ch = 0
@@ -209,12 +210,13 @@ async def wait_count(what, log, n, timeout_ns=20_000):
 
 
 @cocotb.test()
-async def records_due_on_every_channel_then_control_reset(dut):
-    """B latency fixed, so Bs return in AW order. The first channel sends more packets
-    than the record path can take while AW is held, the others one each; once every data
-    AW is in, AWREADY is held low and the Bs return: every channel has a record due at
-    once. wb_rstn then drains all channels together, releasing their handed slots in one
-    cycle; with AW let go, the channels are set up again and run."""
+async def records_held_by_aw_then_control_reset(dut):
+    """B latency fixed, so Bs return in AW order. The first channel sends several packets,
+    the others one each; once every data AW is in, AWREADY is held low while the Bs
+    return, so every channel's record waits behind AW. wb_rstn then drains all channels
+    with their records outstanding; with AW let go, the channels are set up again and
+    run. (A record due on every channel in one cycle, c_all_rec_due, cannot happen as
+    built: see dv/cov_exclude.txt.)"""
     env = FdmEnv(dut, test_seed(9507), mem_args={"b_latency": (600, 600)})
     await env.start()
     cfg, rng = env.cfg, env.rng
