@@ -16,7 +16,7 @@ import fdm_cfg
 from fdm_cfg import CFGS, CTRL_ENABLE, CTRL_STALL, CTRL_WEIGHT_LSB, ch_reg
 from fdm_badsrc import BadStreamSource
 from fdm_mem import FdmMemory
-from fdm_model import FdmModel
+from fdm_model import FdmModel, counter_matches
 from fdm_monitor import StreamMonitor
 
 ACLK_NS = 2.0
@@ -254,6 +254,8 @@ class FdmEnv:
         self.guards = []       # (lo, hi) guard bands, filled with GUARD_VALUE
         self.buffers = {ch: [] for ch in range(self.cfg.num_ch)}
         self._next_buf = BUF_REGION
+        self.addr_base = 0     # rings and buffers go at addr_base + the regions above
+        self._regions = {}     # addr_base -> end of its buffers, for bases left behind
         self.packets_seen = {ch: 0 for ch in range(self.cfg.num_ch)}
 
     # ---------------------------------------------------------------- start-up
@@ -400,7 +402,7 @@ class FdmEnv:
         while True:
             got = {name: await self.ch_read(ch, "CNT_" + name) for name in bounds}
             bad = {name: (got[name], lo, hi) for name, (lo, hi) in bounds.items()
-                   if not lo <= got[name] <= hi}
+                   if not counter_matches(got[name], lo, hi)}
             if not bad:
                 break
             assert waited < timeout_ns, f"{where}: ch{ch} counters (read, model lo, hi): {bad}"
@@ -437,6 +439,13 @@ class FdmEnv:
 
     # ------------------------------------------------------------------ memory
 
+    def set_addr_base(self, base):
+        """Rings and buffers set up from now on go at base + the usual regions. The RAM
+        aliases modulo its size, so bases must keep the regions apart in it."""
+        self._regions[self.addr_base] = self._next_buf
+        self.addr_base = base
+        self._next_buf = self._regions.pop(base, base + BUF_REGION)
+
     def backdoor_write(self, addr, data):
         self.mem.write(addr, bytes(data))
         for k, b in enumerate(data):
@@ -450,7 +459,7 @@ class FdmEnv:
         else:
             start = at
         lo, hi = start - GUARD_BYTES, start + length + GUARD_BYTES
-        assert lo >= BUF_REGION - GUARD_BYTES, "buffer below the buffer region"
+        assert lo >= self.addr_base + BUF_REGION - GUARD_BYTES, "buffer below the buffer region"
         self.backdoor_write(lo, bytes([GUARD_VALUE]) * GUARD_BYTES)
         self.backdoor_write(start + length, bytes([GUARD_VALUE]) * GUARD_BYTES)
         self.guards.append((lo, start))
@@ -463,7 +472,7 @@ class FdmEnv:
     async def setup_channel(self, ch, ring_log2=6, stall=True, weight=None, runt_min=None,
                             idle_gap=None, max_burst=None, enable=True):
         """Program ring and channel registers, then enable; TAIL stays 0."""
-        base = RING_REGION + RING_STRIDE * ch
+        base = self.addr_base + RING_REGION + RING_STRIDE * ch
         self.ring_base[ch] = base
         self.ring_log2[ch] = ring_log2
         await self.ch_write(ch, "RING_BASE_LO", base & 0xFFFF_FFFF)
@@ -583,16 +592,23 @@ class FdmEnv:
         """Every byte in the rings and buffers span: the model's expected bytes, else what
         the testbench put there (guard bands, descriptors) or zero; unknown ranges skipped."""
         runs = self.model.expected_runs()
+        regions = dict(self._regions)
+        regions[self.addr_base] = self._next_buf
+        bases = sorted(regions)
+        for base, top in zip(bases, bases[1:] + [None]):   # a base's span ends at the next
+            mine = [(lo, d) for lo, d in runs if base <= lo and (top is None or lo < top)]
+            self._check_span(errors, base + RING_REGION, regions[base], mine)
+
+    def _check_span(self, errors, span_lo, next_buf, runs):
         unknown = self.model.unknown_ranges()
         allowed = self.model.allowed_ranges()
-        span_lo = RING_REGION
-        far_lo = self._next_buf + FAR_BYTES
+        far_lo = next_buf + FAR_BYTES
         far = [(lo, d) for lo, d in runs if lo >= far_lo]   # rings placed high up
         runs = [(lo, d) for lo, d in runs if lo < far_lo]
-        span_hi = max([self._next_buf] + [lo + len(d) for lo, d in runs]) + 0x1000
+        span_hi = max([next_buf] + [lo + len(d) for lo, d in runs]) + 0x1000
         want = bytearray(span_hi - span_lo)
         for addr, b in self.backdoor.items():
-            if addr < span_hi:
+            if span_lo <= addr < span_hi:
                 want[addr - span_lo] = b
         for lo, data in far:
             actual = self.mem.read(lo, len(data))
@@ -617,6 +633,8 @@ class FdmEnv:
                               f"{want[addr - span_lo]:#04x} ({where} the allowed ranges)")
             errors.append(f"{len(bad)} wrong bytes in [{span_lo:#x}, {span_hi:#x})")
         for lo, hi in self.guards:
+            if not span_lo <= lo < span_hi:
+                continue
             data = actual[lo - span_lo:hi - span_lo]
             hit = [lo + k for k, b in enumerate(data) if b != GUARD_VALUE]
             if hit:
@@ -644,7 +662,7 @@ class FdmEnv:
                     errors.append(f"ch{ch} ERR_INDEX {err_index}, model {model.err_index(ch)}")
             for name, (lo, hi) in model.counter_bounds(ch).items():
                 got = await self.ch_read(ch, "CNT_" + name)
-                if not lo <= got <= hi:   # no test here wraps a counter
+                if not counter_matches(got, lo, hi):
                     errors.append(f"ch{ch} CNT_{name} {got}, model {lo}..{hi}")
 
     def _check_records(self, errors):

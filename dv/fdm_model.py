@@ -774,7 +774,22 @@ class FdmModel:
         return {k: b.lo for k, b in self.chans[ch].cnt.items()}
 
     def counter_bounds(self, ch):
+        """{name: (lo, hi)}; the counters are 32-bit and wrap, so a read value v matches
+        when (v - lo) mod 2^32 <= hi - lo (counter_matches)."""
         return {k: (b.lo, b.hi) for k, b in self.chans[ch].cnt.items()}
+
+    def counter_deposit(self, ch, name, value):
+        """The testbench forced counter name to value (backdoor): count on from there."""
+        b = self.chans[ch].cnt[name]
+        b.lo = b.hi = value
+
+    def index_deposit(self, ch, index):
+        """The testbench forced the core's ring indices of a DISABLED, idle channel to
+        index (backdoor): HEAD and the next descriptor count on from there."""
+        c = self.chans[ch]
+        assert c.state == State.DISABLED and not c.inflight and not c.pending
+        c.head = c.head_floor = c.claim = index
+        c.descs = {}
 
     def uncertain(self, ch):
         """Names of expectations the model cannot give exactly: subset of
@@ -794,3 +809,7 @@ def merge_ranges(ranges):
         else:
             out.append((lo, hi))
     return out
+
+
+def counter_matches(value, lo, hi):
+    return (value - lo) % (1 << 32) <= hi - lo

@@ -64,6 +64,13 @@ KNOWN_CASES = known_issue_cases()
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]
 
+# FDM_COVERAGE=1 (make cover): the same tests on coverage builds in build/cov_*; each
+# module's run leaves coverage.dat in its test folder for verilator_coverage to merge.
+COVERAGE = os.environ.get("FDM_COVERAGE") == "1"
+if COVERAGE:
+    BUILD_ARGS = BUILD_ARGS + ["--coverage-line", "--coverage-toggle", "--coverage-expr",
+                               "--coverage-user"]
+
 OPT_FAST = "-O1"  # model code: Verilator's -Os compiles it 3x slower and runs it slower
 BUILD_JOBS = len(os.sched_getaffinity(0))  # make -j; cocotb's own count ignores taskset
 RUN_ID = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex  # one per pytest run
@@ -126,11 +133,15 @@ def file_list():
     return sources, includes
 
 
+def top_build_dir(cfg):
+    return ROOT / "build" / (f"cov_{cfg}" if COVERAGE else f"sim_{cfg}")
+
+
 def build(cfg):
     sources, includes = file_list()
     return build_model(
-        ROOT / "build" / f"sim_{cfg}",
-        sources=sources + [DV / "tb" / "fdm_tb.sv"],
+        top_build_dir(cfg),
+        sources=sources + [DV / "tb" / "fdm_tb.sv", DV / "tb" / "fdm_tb_backdoor.vlt"],
         includes=includes,
         hdl_toplevel="fdm_tb",
         defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},
@@ -178,6 +189,12 @@ def run_module(runner, cfg, module, top, build_dir, known=None, env=None, test_d
 
 
 def run_cocotb(runner, cfg, module, top, build_dir, env, test_dir):
+    coverage_file = test_dir / "coverage.dat"
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"]
+    if COVERAGE:
+        # Zero initial state: a random power-up value would count as a toggle.
+        plusargs = ["+verilator+rand+reset+0", f"+verilator+coverage+file+{coverage_file}"]
+    coverage_file.unlink(missing_ok=True)  # a stale file would be merged as this run's
     runner.test(
         test_module=module,
         hdl_toplevel=top,
@@ -185,10 +202,12 @@ def run_cocotb(runner, cfg, module, top, build_dir, env, test_dir):
         build_dir=build_dir,
         test_dir=test_dir,
         results_xml=str(test_dir / "results.xml"),
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
+        plusargs=plusargs,
         extra_env={"FDM_CFG": cfg, **(env or {})},
         timescale=("1ns", "1ps"),
     )
+    if COVERAGE:
+        assert coverage_file.is_file(), f"no coverage data from {module}"
 
 
 @pytest.mark.parametrize("cfg,module", CASES, ids=[f"{c}-{m}" for c, m in CASES])
@@ -196,5 +215,4 @@ def test_top(cfg, module, request):
     skip_unless_selected(cfg, module, MODULES)
     if module in KNOWN_ISSUES:
         request.applymarker(pytest.mark.xfail(reason=KNOWN_ISSUES[module], strict=False))
-    run_module(build(cfg), cfg, module, "fdm_tb", ROOT / "build" / f"sim_{cfg}",
-               KNOWN_CASES.get(module))
+    run_module(build(cfg), cfg, module, "fdm_tb", top_build_dir(cfg), KNOWN_CASES.get(module))
