@@ -8,3 +8,4 @@ public_flat_rw -module "fdm_chctl" -var "pkt_idx_q"
 public_flat_rw -module "fdm_chctl" -var "rec_idx_q"
 public_flat_rw -module "fdm_desc" -var "fetch_q"
 public_flat_rw -module "fdm_desc" -var "fill_idx_q"
+public_flat_rw -module "fdm_desc" -var "tok_idx_q"

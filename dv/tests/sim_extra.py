@@ -185,7 +185,7 @@ def test_bench(cfg):
     bench = Bench(cfg)
     rate = stream_bytes_per_cycle(spec)
     largest = spec.max_burst_limit
-    usable = spec.wr_slots - spec.cpl_reserve
+    usable = spec.wr_slots
 
     full = bench.run(length=FULL_BYTES, packets=FULL_PACKETS, b_latency=B_LATENCY)
     assert full is not None, "full-load run failed"

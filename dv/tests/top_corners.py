@@ -220,7 +220,7 @@ async def records_held_by_aw_then_control_reset(dut):
     env = FdmEnv(dut, test_seed(9507), mem_args={"b_latency": (600, 600)})
     await env.start()
     cfg, rng = env.cfg, env.rng
-    first_count = min(4, cfg.wr_slots - cfg.cpl_reserve - (cfg.num_ch - 1))
+    first_count = min(4, cfg.wr_slots - (cfg.num_ch - 1))
     counts = [first_count] + [1] * (cfg.num_ch - 1)
     for ch in range(cfg.num_ch):
         await env.setup_channel(ch, ring_log2=3)

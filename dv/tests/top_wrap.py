@@ -14,7 +14,7 @@ from top_ingress import (FETCH_NS, bad_channel_plan, change_from, clean_beats, w
 CNT_BITS = 32
 NEAR_WRAP = (1 << CNT_BITS) - 2
 # fdm_cnt_t, most significant field first
-CNT_FIELDS = ("PROTO", "KEEP", "TRUNC", "NO_TLAST", "DROP_NODESC", "DROP_RUNT")
+CNT_FIELDS = ("PROTO", "KEEP", "TRUNC", "NO_TLAST", "DROP_NODESC", "DROP_RUNT", "DROP_BEHIND")
 
 
 def deposit_counters(env, ch, value):
@@ -29,9 +29,10 @@ def deposit_counters(env, ch, value):
 
 @cocotb.test()
 async def counters_wrap(dut):
-    """All six counters of every channel deposited at 2^32 - 2 while the channels are idle;
+    """All seven counters of every channel deposited at 2^32 - 2 while the channels are idle;
     one channel then gets two or more events of every kind (the ingress error plan, PROTO
-    while stalled, drops without a descriptor) and its counters read past the wrap; the
+    while stalled, drops without a descriptor and while one is
+    being fetched) and its counters read past the wrap; the
     others read the deposit."""
     bad = cfg_from_env().num_ch - 1
     env = FdmEnv(dut, test_seed(9401), bad_channels=(bad,))
@@ -79,6 +80,20 @@ async def counters_wrap(dut):
     for _ in range(2):
         await src.send(clean_beats(rng.randbytes(40)))
     await Timer(1000, unit="ns")
+
+    # Drops while a descriptor is posted but not yet fetched: its read held 3,000 cycles.
+    r_latency = env.mem.r_latency
+    env.mem.set_latency(r=(3000, 3000))
+    env.post(bad, env.alloc(64), 64)
+    await env.write_tail(bad)
+    await Timer(2000, unit="ns")                  # the posted bit reaches the stream side
+    env.monitors[bad].callback = lambda c, pkt: env.model.drop_behind(c, pkt)
+    for _ in range(2):
+        await src.send(clean_beats(rng.randbytes(40)))
+    await Timer(500, unit="ns")
+    env.monitors[bad].callback = env._on_packet
+    env.mem.set_latency(r=r_latency)
+    await Timer(6000, unit="ns")                  # the held read returns
 
     bounds = env.model.counter_bounds(bad)
     assert all(lo >= 1 << CNT_BITS for lo, _ in bounds.values()), \
@@ -133,11 +148,20 @@ def deposit_indices(env, ch, index):
     env.tail[ch] = index
 
 
+def deposit_token_indices(env, index):
+    """Backdoor: fdm_desc's index of the next token, every channel at once (one packed
+    vector; public in fdm_tb_backdoor.vlt)."""
+    word = 0
+    for _ in range(env.cfg.num_ch):
+        word = word << 16 | index
+    env.dut.u_dut.u_desc.tok_idx_q.value = word
+
+
 @cocotb.test()
 async def head_wrap(dut):
     """HEAD 0xFFFF -> 0 takes 65,536 completions by traffic. With every channel DISABLED
     and idle, the testbench deposits 0xFFFA into HEAD, the B-side packet and record
-    indices and the fetch and fill indices, with the RTL assertions held off for those
+    indices and the fetch, fill and token indices, with the RTL assertions held off for those
     cycles; software posts eight descriptors from there, sets TAIL to 0x0002 and
     enables: HEAD, records and slots carry across the wrap. The last channel's third
     descriptor is unowned, so it halts with ERR_INDEX 0xFFFC. All are then soft reset
@@ -150,6 +174,7 @@ async def head_wrap(dut):
     await RisingEdge(dut.aclk)
     for ch in range(cfg.num_ch):
         deposit_indices(env, ch, start)
+    deposit_token_indices(env, start)
     await ClockCycles(dut.aclk, 4)
     dut.tb_assert_off.value = 0
     await Timer(500, unit="ns")
