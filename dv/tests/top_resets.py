@@ -1257,10 +1257,15 @@ async def block_reset_with_10mhz_stream_clock(dut):
         await writes_in_flight_everywhere(env, fast, ring_log2)
         slow_lengths = [rng.randint(300, 500), 400]      # the second is cut after ~30 beats
         await post_quick(env, slow, buffer_lengths(slow_lengths))
+        monitor = env.monitors[slow]
+        ended = len(monitor.packets)
         for n in slow_lengths:
             await env.send(slow, rng.randbytes(n))
-        await RisingEdge(env.monitors[slow].tvalid)       # the cut one is offered
-        await Timer(int(30 * SLOW_10MHZ_NS), unit="ns")
+        # TVALID stays high from one packet to the next, so wait for the first one's end:
+        # a packet queued behind the cut one would wait, under the stall policy, for
+        # descriptors on the re-armed ring.
+        while len(monitor.packets) == ended or len(monitor.data) < 120:
+            await RisingEdge(slow_clk)
         async with env.bus.lock:
             await RisingEdge(slow_clk)
             await Timer(phase_ps, unit="ps")
