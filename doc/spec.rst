@@ -930,15 +930,18 @@ file.
      - abc pdr
      - PASS
      - 70 s
-   * - ``fdm_hs_sync`` ``no_reset``, ``dst_reset``, ``src_reset``
+   * - ``fdm_hs_sync`` ``no_reset``, ``dst_reset``, ``src_reset``, ``either_reset``
      - two free clocks: at most one transfer in flight per toggle, none merged; while
-       the destination may capture, the bundle holds its launched value and the source
-       has neither launched again nor been reset. In ``dst_reset`` and ``src_reset``
-       that side's reset may assert at any time and only the capture property is
-       checked (a reset may drop or repeat the transfer it cuts)
+       the destination may capture, the bundle is as it was at the destination's last
+       edge and the source cannot launch (in simulation ``a_hold_stable_at_load`` and
+       ``a_launch_acked``, which miss a launch in the capture edge itself). The reset tasks repeat block resets at any time, led by
+       the destination, the source or either: the other side asserts while the leader
+       is in reset, and neither leaves reset before it has seen the other in reset
+       (`Resets`_); only the capture property is checked (a reset may drop or repeat
+       the transfer it cuts)
      - abc pdr
-     - PASS, **FAIL**, **FAIL**
-     - 3 s
+     - PASS
+     - 2 s
    * - ``fdm_burst_arb`` 2, 4 and 8 channels
      - grant one-hot, only to a requester, only with ``en`` (``a_gnt_onehot``,
        ``a_gnt_req``, ``a_gnt_en``); a turn lasts WEIGHT grants and passes to the next
@@ -964,8 +967,8 @@ file.
      - PASS
      - 1 s
 
-``make formal`` took 104 s on two cores (``taskset -c 0,1``, ``FORMAL_JOBS=2``); the
-CDC FIFO's three tasks take most of it.
+``make formal`` took 62 s on two cores (``taskset -c 0,1``, ``FORMAL_JOBS=2``), every
+task PASS; the CDC FIFO's three tasks take most of it.
 
 Scope and assumptions:
 
@@ -986,14 +989,12 @@ Scope and assumptions:
   finish in 400 s and is not proved.
 * ``fdm_ingress_mon``: an idle close comes only while TVALID is low, as
   ``fdm_ingress`` drives it.
-
-``fdm_hs_sync`` under resets fails on ``a_capture_stable``. ``dst_reset``: the
-destination captures and its ack is on the way back when it resets; after the reset
-it sees the still-high request, and while that capture is pending the returning ack
-lets the source launch the next bundle, so the capture samples a changing bundle.
-``src_reset``: the source resets right after a launch; the request pulse still reaches
-the destination while ``src_hold_q`` is being reset to RstVal. The concurrent SVA of
-these properties is not in ``fdm_hs_sync.sv`` yet.
+* ``fdm_hs_sync``: both ends of an instance reset on the same block-reset event, in
+  the order of `Resets`_. With one side's reset asserting and releasing while the other
+  runs (a scratch run), ``a_capture_stable`` fails at step 20: a request toggle
+  launched before a source reset is still on its way to a slow destination when the
+  source, after its two-edge wait, launches again, so the destination captures a
+  changing bundle.
 
 Each proof was seen to fail on a deliberate bug in a scratch copy of the RTL:
 
@@ -1052,6 +1053,16 @@ Each proof was seen to fail on a deliberate bug in a scratch copy of the RTL:
    * - ``fdm_hs_sync``
      - bundle register follows the source every cycle
      - ``a_capture_stable`` (FAIL, ``no_reset``)
+   * - ``fdm_hs_sync``
+     - source reset loads the bundle register with RstVal
+     - ``a_capture_stable`` (FAIL, ``src_reset``, ``either_reset``)
+   * - ``fdm_hs_sync``
+     - source launches in the first edges after its reset
+     - ``a_capture_stable`` (FAIL, ``src_reset``, ``either_reset``)
+   * - ``fdm_hs_sync``
+     - request synchronizer not reset by the destination's reset
+     - ``a_capture_stable`` (FAIL, every reset task); ``a_one_per_toggle``
+       (FAIL, ``no_reset``)
    * - ``fdm_burst_arb``
      - owner granted when it does not request
      - ``a_gnt_req`` (FAIL)

@@ -1,9 +1,10 @@
 # fdm_hs_sync: one transfer per toggle and a stable bundle at capture, on two unrelated
-# clocks, reset-free and with either side's reset asserting at any time.
+# clocks, reset-free and with block resets at any time, led by either side.
 [tasks]
 no_reset
 dst_reset
 src_reset
+either_reset
 
 [options]
 mode prove
@@ -17,6 +18,7 @@ abc pdr
 no_reset: read_slang -D SYNTHESIS fdm_sync.sv fdm_hs_sync.sv fdm_hs_sync_fv.sv --top fdm_hs_sync_fv
 dst_reset: read_slang -D SYNTHESIS fdm_sync.sv fdm_hs_sync.sv fdm_hs_sync_fv.sv --top fdm_hs_sync_fv -G DstReset=1
 src_reset: read_slang -D SYNTHESIS fdm_sync.sv fdm_hs_sync.sv fdm_hs_sync_fv.sv --top fdm_hs_sync_fv -G SrcReset=1
+either_reset: read_slang -D SYNTHESIS fdm_sync.sv fdm_hs_sync.sv fdm_hs_sync_fv.sv --top fdm_hs_sync_fv -G SrcReset=1 -G DstReset=1
 prep -top fdm_hs_sync_fv
 
 [files]

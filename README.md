@@ -75,7 +75,7 @@ make lint test elab
 - `make formal`: SymbiYosys proofs of the skid, the flop and CDC FIFOs, the handshake
   synchronizer, the WRR arbiter, the interrupt coalescer and the ingress monitor
   (`dv/formal`, specification section Formal proofs); fails on any task not PASS. Not
-  in `.ci/run` yet; it fails today on the two reset tasks of `fdm_hs_sync` (below).
+  in `.ci/run` yet.
 - `make synth`: synthesis of robot-main for ASAP7 and OpenSTA (outside CI).
 
 Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` checks for them.
@@ -95,7 +95,7 @@ Figures from fixed-seed runs; each row names the make target that measured it.
 | bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 163 / 128 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
 | writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run | 7 min 48 s | | aim 10 min | `.ci/run` |
-| `make formal` on 2 cores (`taskset -c 0,1`): 12 of 14 tasks PASS, `fdm_hs_sync` `dst_reset` and `src_reset` FAIL | 104 s | | aim 2 min | `make formal` |
+| `make formal` on 2 cores (`taskset -c 0,1`): 15 of 15 tasks PASS | 62 s | | aim 2 min | `make formal` |
 | cells / area / fakeregfile_128x64 macros | 178,192 / 36,565 um^2 / 38 | not run | - | `make synth` |
 | worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.757 / +3.019 / +6.087 / +0.773 ns | not run | >= 0 | `make synth` |
 
@@ -114,9 +114,6 @@ One line each: what, and why it stands.
   ideal clocks and no wire load (aclk +0.757 ns at 21 logic levels); placement,
   routing, hold, the fast corner and recovery/removal were not run, robot-min was not
   synthesized, and the fakeregfile macro library has one (typical) corner only.
-- `make formal` fails on `fdm_hs_sync` with either side's reset asserting mid-transfer:
-  the destination can capture the bundle while the source changes it (a new launch
-  after a destination reset, or the bundle's own reset); reset-free, it is proved.
 - The arbiter's bounded wait is proved for 2 and 4 channels, not for robot-main's 8
   (the solver did not finish in 400 s); the bound is asserted in simulation.
 - Coverage, mutants and a gate-level run of the synthesized netlist have
