@@ -771,7 +771,27 @@ of W beats.
 The target checks were each seen to fail on a deliberate test bug applied to a scratch
 copy of the RTL, never to the product (robot-min):
 
-==================================================== ================================== ========================
+==================================================== ================================== ===============================
+deliberate test bug (scratch copy)                   caught by                          check that fired
+==================================================== ================================== ===============================
+``fdm_burst``: ``used_d < 1``, one data write in     ``top_bench::throughput``          stall cycles
+flight
+``fdm_cpl``: a record read issued every 128 cycles   ``top_bench::throughput``,         record latency above 64
+only                                                 ``latency``,
+                                                     ``latency_awready_backpressure``
+``fdm_burst_size``: a packet's last burst (not its   ``top_contain::containment``       bytes outside posted buffers;
+first) one beat higher, past its buffer                                                 record and buffer compare
+``fdm_cpl``: record byte count + 1                   ``top_contain::containment``       record and buffer compare
+``fdm_burst_w``: the 100th record's last beat sent   ``top_bench::throughput``          W beat without an AW
+twice, the RTL's own W count check relaxed
+==================================================== ================================== ===============================
+
+``make contain`` (``CONTAIN_SEEDS``, default 50 seeds, five per simulation) and
+``make bench`` (limit sweeps, ``dv/tests/bench_limits.py``, one simulation per point)
+run outside CI through ``dv/tests/sim_extra.py``. Coverage is in `Coverage`_, the formal
+proofs in `Formal proofs`_, the mutant table in its own chapter, the synthesized netlist's
+run in `Gate level`_.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -848,41 +868,6 @@ report fails on a missed target, a missing coverage type, a line it cannot parse
 exclusion that matches nothing, or an excluded point that was hit (its reason is then
 wrong).
 
-item            as run
-=============== =========================================================================
-netlist         ``build/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v``: ORFS
-                synthesis of ``fdm_top_min`` with ``FDM_ASAP7_MACROS``, 55,489 cells,
-                11,315 flops, 2 ``fakeregfile_128x64``
-cell models     the platform's RVT Verilog models (AO, INVBUF, OA, SEQ, SIMPLE) and
-                ``empty.v``, read where ORFS installs them
-macro model     ``dv/gl/fakeregfile_128x64.v``, written from the macro's Liberty view:
-                write port and mask on ``wclk``, registered read on ``rclk``, read data
-                held while ``ren_in`` is low, no initial contents (unwritten rows read
-                X), X enable or address corrupts; the platform's own model is one-port
-timing          zero delay, functional; ``-gno-specify`` (no path delays or timing checks)
-start           every flop and macro row X (Icarus's default)
-X check         from the release of all resets, for 25 ``aclk`` cycles before the first
-                register access: AXI VALIDs and READYs, WLAST, TREADY, ACK, ERR, STALL
-                and ``irq`` are 0 or 1, else the test fails; X on a data output is logged
-traffic         both channels; DECERR on a data write of channel 0's packet 1: HALTED,
-                DATA_DECERR, ERR_INDEX 1; soft reset to DISABLED with the cause kept;
-                re-arm and both channels again; ``FdmEnv.check()`` against the model
-=============== =========================================================================
-
-Stream resets assert on ``s_clk`` (``fdm_rst_sync`` with SyncAssert), so TREADY is X until
-the second ``s_clk`` edge of a reset that starts from X. cocotbext-axi's models see a
-reset only from its next edge, so ``FdmEnv`` holds the stream sources and the AXI memory
-idle until the release.
-
-Result: pass; every control output known at and after the release, and no X on any
-AXI or Wishbone output in the window. 9.6 us simulated in 212 s, Icarus build 8 s,
-``make gl`` 3 min 41 s on one core (a machine shared with a layout run).
-
-Seen to fail: the reset taken off ``fdm_desc``'s ``ar_valid_q`` in a scratch copy of the
-RTL and resynthesized (the X check: ``m_axi_arvalid`` X at the release); WDATA bit 5
-tied to 0 in a copy of the netlist (``FdmEnv.check()``: 144 wrong bytes); a missing
-netlist, cell model or macro model (``make gl`` stops and names it).
-=======
 Formal proofs
 -------------
 
@@ -1104,7 +1089,42 @@ in Icarus Verilog, behind ``dv/gl/fdm_gl_tb.sv`` (``fdm_tb``'s flat ports; Icaru
 take ``fdm_pkg``'s named assignment patterns). The netlist is remade by
 ``make -f syn/synth.mk netlist-min`` when it is missing or older than the RTL.
 
-=============== ==================================================================
+=============== =========================================================================
+item            as run
+=============== =========================================================================
+netlist         ``build/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v``: ORFS
+                synthesis of ``fdm_top_min`` with ``FDM_ASAP7_MACROS``, 55,489 cells,
+                11,315 flops, 2 ``fakeregfile_128x64``
+cell models     the platform's RVT Verilog models (AO, INVBUF, OA, SEQ, SIMPLE) and
+                ``empty.v``, read where ORFS installs them
+macro model     ``dv/gl/fakeregfile_128x64.v``, written from the macro's Liberty view:
+                write port and mask on ``wclk``, registered read on ``rclk``, read data
+                held while ``ren_in`` is low, no initial contents (unwritten rows read
+                X), X enable or address corrupts; the platform's own model is one-port
+timing          zero delay, functional; ``-gno-specify`` (no path delays or timing checks)
+start           every flop and macro row X (Icarus's default)
+X check         from the release of all resets, for 25 ``aclk`` cycles before the first
+                register access: AXI VALIDs and READYs, WLAST, TREADY, ACK, ERR, STALL
+                and ``irq`` are 0 or 1, else the test fails; X on a data output is logged
+traffic         both channels; DECERR on a data write of channel 0's packet 1: HALTED,
+                DATA_DECERR, ERR_INDEX 1; soft reset to DISABLED with the cause kept;
+                re-arm and both channels again; ``FdmEnv.check()`` against the model
+=============== =========================================================================
+
+Stream resets assert on ``s_clk`` (``fdm_rst_sync`` with SyncAssert), so TREADY is X until
+the second ``s_clk`` edge of a reset that starts from X. cocotbext-axi's models see a
+reset only from its next edge, so ``FdmEnv`` holds the stream sources and the AXI memory
+idle until the release.
+
+Result: pass; every control output known at and after the release, and no X on any
+AXI or Wishbone output in the window. 9.6 us simulated in 212 s, Icarus build 8 s,
+``make gl`` 3 min 41 s on one core (a machine shared with a layout run).
+
+Seen to fail: the reset taken off ``fdm_desc``'s ``ar_valid_q`` in a scratch copy of the
+RTL and resynthesized (the X check: ``m_axi_arvalid`` X at the release); WDATA bit 5
+tied to 0 in a copy of the netlist (``FdmEnv.check()``: 144 wrong bytes); a missing
+netlist, cell model or macro model (``make gl`` stops and names it).
+
 Departures from the architecture plan
 -------------------------------------
 
