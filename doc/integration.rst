@@ -33,21 +33,25 @@ All resets are active low and each belongs to its domain:
 =============== ============ ================================================================
 reset           domain       what it resets
 =============== ============ ================================================================
-``aresetn``     ``aclk``     the core and, through the core's synchronized reset, each stream
-                             domain's FIFO half, snapshot ends and counters
-``wb_rstn``     ``wb_clk``   the register block; the core sees it as a soft reset of every
-                             channel
+``aresetn``     ``aclk``     the block: core, each channel's FIFO core and stream halves,
+                             the control domain's snapshot and counter ends
+``wb_rstn``     ``wb_clk``   the Wishbone port at once, then the register file; the core
+                             sees it as a soft reset of every channel
 ``s_rstn[i]``   ``s_clk[i]`` channel i's ingress framing; the core sees it as a soft reset of
                              channel i
 =============== ============ ================================================================
 
-``aclk`` and ``wb_clk`` logic asserts asynchronously and releases through
-``fdm_rst_sync``; the stream domains assert and release on an ``s_clk`` edge. No
-sequencing between the resets is required, with one input rule: ``aresetn`` is held low
-for at least four ``wb_clk`` cycles. ``s_rstn[i]`` and ``wb_rstn`` may be of any width
-the cell library accepts. Reset the stream source together with ``s_rstn[i]``. After any
-reset, software waits for CTRL.soft_reset = 0 (:doc:`programming`). Details are in the
-specification's *Resets* section.
+The block reset is a closed loop: any ``aresetn`` pulse the cell library accepts holds
+the core until every stream domain and the control domain have been sampled in reset,
+so there is no width rule and no sequencing between the three resets. The core leaves
+reset at most two periods of the slowest stream clock (or of ``wb_clk``) plus four
+``aclk`` cycles after the pulse. Stream clocks may run from 200 MHz down to stopped: a
+stream domain not seen in reset within 4096 ``aclk`` cycles (a clock under about
+0.4 MHz, or stopped) is left behind, and only its channel waits, reading as soft reset
+pending, until its clock runs. ``aclk`` and ``wb_clk`` must run during and after every
+reset, and ``aresetn`` is asserted at power-up. Reset the stream source together with
+``s_rstn[i]``. After any reset, software waits for CTRL.soft_reset = 0
+(:doc:`programming`). Details are in the specification's *Resets* section.
 
 Crossing constraints
 --------------------
