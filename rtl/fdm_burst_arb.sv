@@ -131,7 +131,9 @@ module fdm_burst_arb #(
   ));
 
   // Bounded wait: a channel that keeps requesting is granted within the other channels'
-  // weights plus NumCh - 1 enabled cycles. A weight change restarts the count.
+  // weights plus NumCh - 2 enabled cycles. Weights are register fields and may change at
+  // any time; a change restarts the count with the cycle it happens in, and the bound is
+  // taken from the weights in force over the counted cycles (weight_q).
   logic [NumCh-1:0][WeightBits-1:0] weight_q;
   logic [NumCh-1:0][7:0] wait_q;
   int unsigned wait_bound[NumCh];
@@ -140,7 +142,7 @@ module fdm_burst_arb #(
     for (int c = 0; c < NumCh; c++) begin
       wait_bound[c] = NumCh - 2;
       for (int j = 0; j < NumCh; j++) begin
-        if (j != c) wait_bound[c] += (weight_i[j] == '0) ? 1 : int'(weight_i[j]);
+        if (j != c) wait_bound[c] += (weight_q[j] == '0) ? 1 : int'(weight_q[j]);
       end
     end
   end
@@ -152,7 +154,8 @@ module fdm_burst_arb #(
     end else begin
       weight_q <= weight_i;
       for (int c = 0; c < NumCh; c++) begin
-        if (!req_i[c] || gnt_o[c] || weight_i != weight_q) wait_q[c] <= '0;
+        if (!req_i[c] || gnt_o[c]) wait_q[c] <= '0;
+        else if (weight_i != weight_q) wait_q[c] <= 8'(en_i);
         else if (en_i) wait_q[c] <= wait_q[c] + 1'b1;
       end
     end

@@ -1,5 +1,6 @@
 // Formal harness of fdm_burst_arb: grants one-hot to requesters, a bounded wait for a
-// watched channel that keeps requesting, and WEIGHT-long turns in order while all request.
+// watched channel, and WEIGHT-long turns in order while all request. Weights and requests
+// may change in any cycle, as register writes and channel resets make them.
 module fdm_burst_arb_fv #(
     parameter  int unsigned NumCh      = 4,
     parameter  bit          CheckWait  = 1'b1,  // the bounded-wait property (deep)
@@ -32,21 +33,35 @@ module fdm_burst_arb_fv #(
       .gnt_valid_o(gnt_valid)
   );
 
-  // Weights and the watched channel are constant (register settings); one reset at start.
-  logic                             init_q = 1'b1;
-  logic [NumCh-1:0][WeightBits-1:0] weight_q;
-  logic [ChBits-1:0]                watch_q;
+  // The watched channel is constant; one reset at start.
+  logic              init_q = 1'b1;
+  logic [ChBits-1:0] watch_q;
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
-    if (init_q) begin
-      weight_q <= weight_i;
-      watch_q  <= watch_i;
-    end
+    if (init_q) watch_q <= watch_i;
   end
   always_comb begin
     if (init_q) assume (!rst_ni);
-    else assume (rst_ni && weight_i == weight_q && watch_i == watch_q);
+    else assume (rst_ni && watch_i == watch_q);
     assume (int'(watch_i) < NumCh);
+  end
+
+  // Last cycle's weights: the wait restarts when they change, and the bound of the
+  // counted cycles is theirs.
+  logic [NumCh-1:0][WeightBits-1:0] weight_q;
+  logic                             weight_change;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) weight_q <= '0;
+    else weight_q <= weight_i;
+  end
+  assign weight_change = (weight_i != weight_q);
+
+  // A weight change since the turn's count was last zero may have left it past the weight.
+  logic done_stale_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done_stale_q <= 1'b0;
+    else if (u_dut.done_q == '0) done_stale_q <= 1'b0;
+    else if (weight_change) done_stale_q <= 1'b1;
   end
 
   // Sums of weights fit in 8 bits (at most 7 x 15 + 6); narrow words keep the solver fast.
@@ -58,17 +73,26 @@ module fdm_burst_arb_fv #(
   endfunction
 
   // Bound: every other channel's turn once, plus the fill grants ahead of the watched
-  // channel in the fill rotation (at most NumCh - 2).
+  // channel in the fill rotation (at most NumCh - 2). wait_bound_q is that of the
+  // weights over the counted cycles, which a_wait_bound checks, as in the RTL.
   count_t wait_bound;
+  count_t wait_bound_q;
   always_comb begin
-    wait_bound = count_t'(NumCh - 2);
-    for (int j = 0; j < NumCh; j++) if (j != int'(watch_i)) wait_bound += eff_weight(ChBits'(j));
+    wait_bound   = count_t'(NumCh - 2);
+    wait_bound_q = count_t'(NumCh - 2);
+    for (int j = 0; j < NumCh; j++) begin
+      if (j != int'(watch_i)) begin
+        wait_bound += eff_weight(ChBits'(j));
+        wait_bound_q += (weight_q[j] == '0) ? count_t'(1) : count_t'(weight_q[j]);
+      end
+    end
   end
 
   // Induction invariant for the wait: while the watched channel waits, every grant goes to
   // another channel and uses up one unit of what the others may still take before it:
-  // the owner's rest of turn and the full turns of the channels between it and the
-  // watched one, plus the fill rotation's channels ahead of it other than the owner.
+  // the owner's rest of turn (one grant if a weight change left it past its weight) and
+  // the full turns of the channels between it and the watched one, plus the fill
+  // rotation's channels ahead of it other than the owner.
   // NumCh is a power of two here, so channel arithmetic wraps in ChBits.
   function automatic logic [ChBits-1:0] steps(logic [ChBits-1:0] from, logic [ChBits-1:0] to);
     return to - from;
@@ -77,7 +101,8 @@ module fdm_burst_arb_fv #(
   count_t turn_left;
   count_t fill_left;
   always_comb begin
-    turn_left = eff_weight(u_dut.turn_q) - count_t'(u_dut.done_q);
+    turn_left = (count_t'(u_dut.done_q) < eff_weight(u_dut.turn_q)) ?
+        eff_weight(u_dut.turn_q) - count_t'(u_dut.done_q) : count_t'(1);
     for (int k = 1; k < NumCh; k++) begin
       if (ChBits'(k) < steps(u_dut.turn_q, watch_i)) begin
         turn_left += eff_weight(ChBits'(u_dut.turn_q + ChBits'(k)));
@@ -87,35 +112,32 @@ module fdm_burst_arb_fv #(
     if (steps(u_dut.fill_q, u_dut.turn_q) < steps(u_dut.fill_q, watch_i)) fill_left -= 1'b1;
   end
 
-  // The watched channel keeps its request until granted.
-  logic watch_req;
-  logic watch_gnt;
-  logic watch_req_q;
+  // Enabled cycles the watched channel has waited without a grant since its request or
+  // the last weight change. It may drop its request at any time (a flush or soft reset).
+  logic   watch_req;
+  logic   watch_gnt;
+  count_t wait_q;
   assign watch_req = req_i[watch_i];
   assign watch_gnt = gnt[watch_i];
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) watch_req_q <= 1'b0;
-    else watch_req_q <= watch_req && !watch_gnt;
-  end
-  always_comb if (watch_req_q) assume (watch_req);
-
-  // Enabled cycles the watched channel has waited without a grant.
-  count_t wait_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wait_q <= '0;
     else if (!watch_req || watch_gnt) wait_q <= '0;
+    else if (weight_change) wait_q <= count_t'(en_i);
     else if (en_i) wait_q <= wait_q + 1'b1;
   end
 
   // Grant runs while every channel requests: a run is clean if it began a fresh turn
-  // (nothing granted in it yet) and every channel has requested since.
+  // (nothing granted in it yet) and every channel has requested since, all under the
+  // same weights.
   logic              all_req;
   logic [ChBits-1:0] run_ch_q;
   logic [       4:0] run_len_q;
   logic              run_clean_q;
+  logic              run_clean;
   logic              run_change;
   assign all_req    = (req_i == '1);
   assign run_change = gnt_valid && (gnt_ch != run_ch_q);
+  assign run_clean  = run_clean_q && !weight_change;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,7 +150,7 @@ module fdm_burst_arb_fv #(
       run_clean_q <= all_req && (u_dut.done_q == '0);
     end else begin
       if (gnt_valid) run_len_q <= run_len_q + 1'b1;
-      if (!all_req) run_clean_q <= 1'b0;
+      if (!all_req || weight_change) run_clean_q <= 1'b0;
     end
   end
 
@@ -141,19 +163,23 @@ module fdm_burst_arb_fv #(
       a_gnt_any : assert (gnt_valid == (en_i && req_i != '0));
       // Matches a_wait_bound: granted within wait_bound + 1 enabled cycles.
       if (CheckWait) begin
-        a_wait_bound : assert (wait_q <= wait_bound);
-        a_wait_budget : assert (!watch_req || u_dut.turn_q == watch_i ||
+        a_wait_bound : assert (wait_q <= wait_bound_q);
+        // Budget in this cycle's weights; a change restarts it.
+        a_wait_budget : assert (!watch_req || u_dut.turn_q == watch_i || weight_change ||
                                 9'(wait_q) + 9'(turn_left) + 9'(fill_left) <= 9'(wait_bound));
       end
       // Matches a_turn_weight and a_turn_order: a saturated turn lasts WEIGHT grants and
       // passes to the next channel.
-      // Induction invariants: a turn never overruns its weight; a clean run is the turn.
-      a_done_range : assert (count_t'(u_dut.done_q) < eff_weight(u_dut.turn_q));
-      a_run_is_turn : assert (!run_clean_q ||
+      // Induction invariants: a turn never overruns its weight unless a weight change
+      // left it there; a clean run is the turn.
+      a_done_range : assert (u_dut.done_q != '1 && (weight_change || done_stale_q ||
+                             count_t'(u_dut.done_q) < eff_weight(u_dut.turn_q)));
+      a_run_fresh : assert (!run_clean_q || !done_stale_q);
+      a_run_is_turn : assert (!run_clean ||
                               (run_ch_q == u_dut.turn_q && run_len_q == 5'(u_dut.done_q)) ||
                               (u_dut.done_q == '0 && count_t'(run_len_q) == eff_weight(run_ch_q) &&
                                u_dut.turn_q == ((run_ch_q == ChBits'(NumCh - 1)) ? '0 : run_ch_q + 1'b1)));
-      if (run_clean_q && all_req && run_change) begin
+      if (run_clean && all_req && run_change) begin
         a_turn_weight : assert (count_t'(run_len_q) == eff_weight(run_ch_q));
         a_turn_order : assert (gnt_ch == ((run_ch_q == ChBits'(NumCh - 1)) ? '0 : run_ch_q + 1'b1));
       end
