@@ -942,11 +942,11 @@ file.
    * - ``fdm_burst_arb`` 2, 4 and 8 channels
      - grant one-hot, only to a requester, only with ``en`` (``a_gnt_onehot``,
        ``a_gnt_req``, ``a_gnt_en``); a turn lasts WEIGHT grants and passes to the next
-       channel while all request (``a_turn_weight``, ``a_turn_order``); bounded wait
-       (``a_wait_bound``), 2 and 4 channels only
+       channel while all request and weights hold (``a_turn_weight``,
+       ``a_turn_order``); bounded wait (``a_wait_bound``), 2 and 4 channels only
      - smtbmc bitwuzla, k = 6; 8: yices, k = 3
      - PASS
-     - 22 s
+     - 21 s
    * - ``fdm_wb_irq``
      - reference coalescer from `Register map`_ (Interrupts): fires exactly on IRQ_COUNT
        completions or IRQ_TIME ticks of the oldest, either restarts both, a rebase
@@ -976,14 +976,18 @@ Scope and assumptions:
   request waits for the acknowledge to fall (four-phase); without that, a request
   raised right after a flush clears the core side at once and can take a stale zero
   for done.
-* ``fdm_burst_arb``: weights are constant and the watched channel keeps its request
-  until granted. Its wait, in enabled cycles without a grant, is bounded by
+* ``fdm_burst_arb``: weights and requests may change in any cycle (CTRL writes, flushes
+  and soft resets do). A channel's wait counts enabled cycles without a grant since it
+  raised its request or the weights last changed; a change restarts the count with the
+  cycle it happens in. Over the counted cycles the weights are constant, and
 
   ``wait <= sum of the other channels' weights (0 counts as 1) + N - 2``
 
-  (each other channel's turn once, plus fill grants ahead of it while turn owners
-  refill); robot-main's worst case is 7 x 15 + 6 = 111. The 8-channel bound did not
-  finish in 400 s and is not proved.
+  with those weights (each other channel's turn once, plus fill grants ahead of it while
+  turn owners refill); robot-main's worst case is 7 x 15 + 6 = 111. Across a change the
+  wait is at most the count at the change plus the new bound: an owner that a smaller
+  weight leaves past its count takes one more grant. The 8-channel bound did not finish
+  in 400 s and is not proved.
 * ``fdm_ingress_mon``: an idle close comes only while TVALID is low, as
   ``fdm_ingress`` drives it.
 
@@ -1061,6 +1065,15 @@ Each proof was seen to fail on a deliberate bug in a scratch copy of the RTL:
    * - ``fdm_burst_arb``
      - fill rotation stuck
      - wait budget invariant (FAIL, 4 channels)
+   * - ``fdm_burst_arb``
+     - turn never passes to channel 0 (the last channel hands it to channel 1)
+     - wait budget invariant (FAIL, 2 channels), ``a_run_is_turn`` (FAIL, 4);
+       ``a_wait_bound`` (FAIL in BMC with the invariants left out, 2 and 4)
+   * - ``fdm_burst_arb``
+     - ``a_wait_bound`` as it was: bound from this cycle's weights, count zeroed on a
+       change
+     - ``a_wait_bound`` (FAIL, 2 channels: a weight lowered while a channel waits; 4
+       channels undecided)
    * - ``fdm_wb_irq``
      - count compared before this cycle's completions; timer one tick late; timer not
        restarted by an interrupt
@@ -1076,7 +1089,8 @@ The new concurrent SVA were seen to fire in Verilator on scratch copies, robot-m
 ``a_order_in_skid`` (skid slot not loaded, ``unit_pkt``), ``a_full_safe`` (binary full
 compare, ``unit_pkt``), ``a_keep_exact`` (empty final beat flagged, ``unit_pkt``),
 ``a_ptr_gap`` (flop FIFO write pointer stepping two, ``top_single``), ``a_turn_weight``
-(turn one grant short, ``top_arb``), ``a_fire_restarts`` (timer not restarted,
+(turn one grant short, ``top_arb``), ``a_wait_bound`` (turn never passes to channel 0,
+``top_arb``), ``a_fire_restarts`` (timer not restarted,
 ``top_irq``); the ``fdm_ram_1r1w`` checks by ``a_read_during_write`` (packet FIFO read
 address one row ahead, ``unit_pkt``).
 
