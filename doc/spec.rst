@@ -93,6 +93,14 @@ Limits follow ``max_burst_limit`` = min(4 KiB, 256 beats, FIFO / 2) and
 a read hits a row written since the write-domain reset and not one whose write clock
 edge falls in the read clock cycle ending at the read edge.
 
+MAX_BURST resets to 256 bytes. Longer bursts tolerate a slower memory (``make bench``,
+robot-main, 1,500-byte packets at full rate: 213 cycles of B latency at 256 bytes, 431
+at 1,024, 548 at 2,048), but a record's AW queues behind the data AWs granted before it,
+so when the memory holds AWREADY low the record waits for whole long bursts (2,048
+bytes: records up to 91 cycles after their last B at the target load, past the 64-cycle
+target). 256 bytes keeps the record latency target with margin and still tolerates twice
+the specified 100-cycle B latency; software with a slower memory raises MAX_BURST.
+
 Units
 -----
 
