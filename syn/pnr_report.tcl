@@ -1,6 +1,6 @@
-# Sign-off figures of the routed robot-min layout: setup at the slow corner, hold at the
-# fast corner, recovery/removal, crossings, DRC, antennas, routing, area and typical power.
-# Runs in openroad under the flow's environment; prints one PNR line per figure.
+# Sign-off figures of a layout: setup at the slow corner, hold at the fast corner,
+# recovery/removal, crossings, area and typical power, and for the routed design DRC,
+# antennas and routing. Runs in openroad under the flow's environment; one PNR line each.
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
 set report  $::env(REPORT)
@@ -22,7 +22,9 @@ foreach lib [concat $::env(TC_NLDM_LIB_FILES) $::env(ADDITIONAL_LIBS)] {
 }
 
 read_db $results/$stage.odb
-read_sdc $results/$stage.sdc
+# The flow writes no SDC after the fill step; the final database keeps 6_1_fill's.
+set sdc [expr {$stage eq "6_final" ? "6_1_fill" : $stage}]
+read_sdc $results/$sdc.sdc
 if {$stage eq "6_final"} {
   if {![file exists $results/6_final.spef]} {
     error "6_final.spef missing: no routed parasitics"
@@ -66,8 +68,19 @@ proc group_figures {group corner delay} {
   return [list [ns $wns] [ns $tns] [llength $failing] $start $end]
 }
 
-line "Fafnir-DMA robot-min layout ($stage), ASAP7; parasitics $parasitics"
+line "Fafnir-DMA $::env(DESIGN_NICKNAME) layout ($stage), ASAP7; parasitics $parasitics"
 line "fakeregfile_128x64: one Liberty corner, used at every corner below"
+if {$stage eq "6_final"} {
+  # Nets the SPEF names but the database lacks keep no wire RC: report how many.
+  set annot_file [file rootname $report]_annotation.txt
+  report_parasitic_annotation -report_unannotated > $annot_file
+  set annot_text [read [open $annot_file]]
+  if {![regexp {Found (\d+) unannotated drivers} $annot_text -> unannotated]} {
+    error "report_parasitic_annotation: no unannotated count in $annot_file"
+  }
+  set clk_unannotated [regexp -all -line {clkbuf\S*s_clk} $annot_text]
+  line "PNR parasitics unannotated_drivers=$unannotated of_them_s_clk_tree=$clk_unannotated"
+}
 
 set groups {}
 foreach clk [all_clocks] {
@@ -140,41 +153,47 @@ line [format "PNR area cells=%d macros=%d physical_only=%d std_area=%.1f macro_a
         $cells $macros $physical $std_area $macro_area $core_area $die_area \
         [expr {($std_area + $macro_area) / $core_area}]]
 
-# Routing: signal nets with more than one pin and no wire are unrouted.
-set unrouted 0
-foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} continue
-  if {[expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}] < 2} continue
-  if {[$net getWire] eq "NULL"} {
-    incr unrouted
+# Routing, DRC and antennas exist only for the routed design.
+if {$stage eq "6_final"} {
+  # Routing: signal nets with more than one pin and no wire are unrouted.
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] ne "SIGNAL"} continue
+    if {[expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}] < 2} continue
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
   }
-}
-line "PNR routing unrouted_nets=$unrouted"
-if {$unrouted > 0} {
-  lappend misses "$unrouted unrouted nets"
-}
+  line "PNR routing unrouted_nets=$unrouted"
+  if {$unrouted > 0} {
+    lappend misses "$unrouted unrouted nets"
+  }
 
-# Router DRC: the detailed router's final violation report.
-set drc_file $reports/5_route_drc.rpt
-if {![file exists $drc_file]} {
-  error "router DRC report missing: $drc_file"
-}
-set drc_text [read [open $drc_file]]
-set drc [regexp -all -line {^\s*violation type:} $drc_text]
-line "PNR drc violations=$drc source=5_route_drc.rpt"
-if {$drc > 0} {
-  lappend misses "$drc DRC violations"
-}
+  # Router DRC: the detailed router's final violation report.
+  set drc_file $reports/5_route_drc.rpt
+  if {![file exists $drc_file]} {
+    error "router DRC report missing: $drc_file"
+  }
+  set drc_text [read [open $drc_file]]
+  set drc [regexp -all -line {^\s*violation type:} $drc_text]
+  line "PNR drc violations=$drc source=5_route_drc.rpt"
+  if {$drc > 0} {
+    lappend misses "$drc DRC violations"
+  }
 
-# Antennas on the routed nets.
-set antenna_file [file rootname $report]_antenna.txt
-set antenna_nets [check_antennas -report_file $antenna_file]
-if {![string is integer -strict $antenna_nets]} {
-  error "check_antennas returned '$antenna_nets'"
-}
-line "PNR antenna violating_nets=$antenna_nets"
-if {$antenna_nets > 0} {
-  lappend misses "$antenna_nets antenna nets"
+  # Antennas on the routed nets.
+  set antenna_file [file rootname $report]_antenna.txt
+  set antenna_nets [check_antennas -report_file $antenna_file]
+  if {![string is integer -strict $antenna_nets]} {
+    error "check_antennas returned '$antenna_nets'"
+  }
+  line "PNR antenna violating_nets=$antenna_nets"
+  if {$antenna_nets > 0} {
+    lappend misses "$antenna_nets antenna nets"
+  }
+
+} else {
+  line "PNR routing, drc, antenna: not run at $stage"
 }
 
 # Power at the typical corner, default switching activity.
