@@ -6,7 +6,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test elab doc synth pnr clean
+.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test elab doc synth pnr mutants clean
 
 all: lint test elab
 
@@ -85,6 +85,11 @@ synth:
 # Layout of robot-min through detailed routing and its sign-off report (hours; outside CI).
 pnr:
 	$(MAKE) -f syn/pnr.mk
+
+# One-line RTL faults of dv/mutants/mutants.tsv, each run on its own copy of the repository
+# in /tmp, two at a time (outside CI); prints the kill ratio.
+mutants:
+	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) dv/mutants/fdm_mutants.py run
 
 clean:
 	rm -rf $(BUILD)
