@@ -33,6 +33,22 @@ DRAW_CMD = (f"shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:{DRAW_K
 DRAW_CONTROL = 30  # first control lines in shuffled order
 DRAW_DATAPATH = 26  # first datapath lines in shuffled order
 
+# Tests that cover each unit, cheap ones first; a mutant stops at the first that fails.
+UNIT_TESTS = {
+    "ingress": "unit_pkt,top_ingress,top_single,top_small,top_policy,top_cases,top_errors,"
+               "top_reset,top_resets,top_contain",
+    "pktfifo": "unit_pkt,top_single,top_small,top_policy,top_cases,top_clocks,top_bench,"
+               "top_reset,top_resets,top_contain",
+    "desc": "top_single,top_boundary,top_errors,top_cases,top_reset,top_glb,top_multi,"
+            "top_resets,top_contain",
+    "burst": "top_single,top_small,top_boundary,top_arb,top_cases,top_multi,top_inflight,"
+             "top_bench,top_errors,top_reset,top_contain",
+    "cpl": "top_single,top_errors,top_cases,top_reset,top_inflight,top_glb,top_bench,"
+           "top_irq,top_resets,top_contain",
+    "wb": "top_single,top_regs,top_irq,top_policy,top_glb,top_reset,top_resets,top_errors,"
+          "top_clocks",
+}
+
 COLUMNS = ["id", "unit", "file", "line", "class", "cfg", "tests", "old", "new", "result"]
 
 DECL = re.compile(r"^(localparam|parameter|typedef|function|endfunction|import|module)\b")
@@ -146,11 +162,21 @@ def cmd_draw(args):
         if taken[kind] < limit[kind]:
             taken[kind] += 1
             drawn.append(line)
-    with open(OUT / "drawn.tsv", "w") as out:
-        out.write(f"# {DRAW_CMD}; first {DRAW_CONTROL} control and {DRAW_DATAPATH} datapath\n")
-        out.write("\n".join(drawn) + "\n")
+    # Draft table in draw order: the old text is the whole line until a fault is written.
+    commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, check=True,
+                            capture_output=True, text=True).stdout.strip()
+    header = [f"# Draw on the RTL of commit {commit}, candidates from fdm_mutants.py candidates:\n",
+              f"# {DRAW_CMD}\n",
+              f"# first {DRAW_CONTROL} control and {DRAW_DATAPATH} datapath lines in shuffled order\n"]
+    rows = []
+    for n, line in enumerate(drawn, 1):
+        path, number, unit, kind, text = line.split("\t")
+        rows.append({"id": f"m{n:02}", "unit": unit, "file": path, "line": number, "class": kind,
+                     "cfg": "min", "tests": UNIT_TESTS[unit], "old": text, "new": "",
+                     "result": ""})
+    write_table(OUT / "draft.tsv", header, rows)
     print("\n".join(drawn))
-    print(f"{len(drawn)} lines drawn into {OUT / 'drawn.tsv'}")
+    print(f"{len(drawn)} lines drawn into {OUT / 'draft.tsv'}")
 
 
 def read_table(path):
