@@ -69,7 +69,8 @@ CONTROL_PARTS = {
     "next", "ns", "nxt", "inflight", "out", "level", "toggle", "end", "err", "fresh",
     "reset", "pending", "differs", "echo", "sr", "unreq", "rebase", "seen", "evt", "tick",
     "stop", "elig", "overrun", "poison", "retire", "move", "space", "any", "keep", "land",
-    "drop", "issue", "credit", "turn", "fill", "recent", "change", "disc", "step", "fits"}
+    "drop", "issue", "credit", "turn", "fill", "recent", "change", "disc", "step", "fits",
+    "act", "unexp"}
 DATA_PARTS = {
     "data", "wdata", "rdata", "addr", "strb", "ts", "bytes", "nbytes", "flags", "info",
     "cause", "cnt", "payload", "row", "byte", "lane", "len", "resp", "dat", "sts", "glb",
