@@ -424,6 +424,62 @@ def cmd_run(args):
         raise SystemExit(f"results differ from {args.table.name}: {', '.join(differ)}")
 
 
+EQY_SCRIPT = """[gold]
+read_slang --keep-hierarchy -D SYNTHESIS -f {gold_f} --top {top}
+hierarchy -top {unit}
+rename -top mutant_unit
+prep -top mutant_unit
+flatten
+memory_map
+
+[gate]
+read_slang --keep-hierarchy -D SYNTHESIS -f {gate_f} --top {top}
+hierarchy -top {unit}
+rename -top mutant_unit
+prep -top mutant_unit
+flatten
+memory_map
+
+{match}[strategy sby]
+use sby
+depth {depth}
+engine smtbmc bitwuzla
+"""
+
+
+def cmd_eqy(args):
+    """Equivalence of a surviving mutant's unit instance (gold: the repository's RTL,
+    gate: the mutated copy) with eqy, at that instance's ports."""
+    mutant = next(m for m in read_table(args.table)[1] if m["id"] == args.id)
+    work = OUT / f"eqy_{args.id}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    gate = work / "gate"
+    shutil.copytree(ROOT / "rtl", gate / "rtl")
+    apply_fault(gate, mutant)
+    for name, root in (("gold.f", ROOT), ("gate.f", gate)):
+        text = (ROOT / "rtl" / "fdm.f").read_text()
+        text = text.replace("+incdir+rtl", f"+incdir+{root / 'rtl'}")
+        text = re.sub(r"^rtl/", f"{root / 'rtl'}/", text, flags=re.M)
+        (work / name).write_text(text)
+    top = "fdm_top_min" if mutant["cfg"] == "min" else "fdm_top"
+    unit = "\\" + args.instance.replace("fdm_top_min", top) + " "  # yosys escaped id
+    # Nets the fault changes but no output sees: left unmatched, so that eqy proves the
+    # partition that reads them.
+    match = "".join(f"[match mutant_unit]\ngold-nomatch {n}\ngate-nomatch {n}\n\n"
+                    for n in args.nomatch)
+    (work / "mutant.eqy").write_text(EQY_SCRIPT.format(
+        gold_f=work / "gold.f", gate_f=work / "gate.f", top=top, unit=unit, depth=args.depth,
+        match=match))
+    proc = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True, text=True)
+    (work / "eqy.log").write_text(proc.stdout + proc.stderr)
+    proved = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+    print(f"{args.id}: {'proved equivalent' if proved else 'NOT proved'} ({work / 'eqy.log'})")
+    if not proved:
+        raise SystemExit(1)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     sub = parser.add_subparsers(dest="command", required=True)
@@ -435,6 +491,14 @@ def main():
     run.add_argument("--jobs", type=int, default=2, help="mutants at a time, at most 2")
     run.add_argument("--update", action="store_true", help="write the results into the table")
     run.set_defaults(func=cmd_run)
+    eqy = sub.add_parser("eqy")
+    eqy.add_argument("id")
+    eqy.add_argument("instance", help="unit instance module, e.g. "
+                     "'fdm_chctl$fdm_top_min.u_top.u_cpl.gen_ch[0].u_chctl'")
+    eqy.add_argument("--table", type=Path, default=TABLE)
+    eqy.add_argument("--depth", type=int, default=8)
+    eqy.add_argument("--nomatch", action="append", default=[], help="net left unmatched")
+    eqy.set_defaults(func=cmd_eqy)
     args = parser.parse_args()
     if getattr(args, "jobs", 1) > 2:
         parser.error("at most two mutants at a time")
