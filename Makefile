@@ -1,4 +1,4 @@
-# Fafnir-DMA: lint, test and elaboration checks of both shipped configurations, the
+# Fafnir-DMA: lint, test, elaboration and formal checks of both shipped configurations, the
 # register-map generation check, the FuseSoC core and the documentation.
 PYTHON   ?= .venv/bin/python
 TEST_JOBS ?= 2
@@ -6,7 +6,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test elab doc synth pnr mutants clean
+.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test contain bench elab formal cover doc synth pnr gl mutants clean
 
 all: lint test elab
 
@@ -61,9 +61,41 @@ lint-slang:
 # The venv's bin goes first on PATH: Verilator's build scripts call python3, which must
 # be the interpreter cocotb was installed for. TEST_JOBS pytest-xdist workers (0: none);
 # --maxschedchunk 1 hands out the long simulation items one at a time.
+PYTEST = PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA
+
 test:
-	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA \
-	  -n $(TEST_JOBS) --dist load --maxschedchunk 1 dv/tests
+	$(PYTEST) -n $(TEST_JOBS) --dist load --maxschedchunk 1 dv/tests
+
+# Coverage (outside the per-landing CI): the unit and top-level suites on coverage builds
+# (build/cov_unit, build/cov_<cfg>), one configuration after the other so that only one
+# model compiles at a time, merged per configuration, then the report against the
+# exclusion list; COV_CFGS selects configurations.
+COV_CFGS ?= main min
+
+cover:
+	@for cfg in $(COV_CFGS); do \
+	  mkdir -p $(BUILD); rm -f $(BUILD)/cov_$$cfg.dat; \
+	  find $(BUILD) -path "*/cov_*" -name coverage.dat -path "*$$cfg/*" -delete; \
+	  FDM_COVERAGE=1 FDM_CFGS=$$cfg $(PYTEST) -n 0 dv/tests/test_unit.py || exit 1; \
+	  FDM_COVERAGE=1 FDM_CFGS=$$cfg $(PYTEST) -n $(TEST_JOBS) --dist load --maxschedchunk 1 \
+	    dv/tests/test_sim.py || exit 1; \
+	  verilator_coverage --write $(BUILD)/cov_$$cfg.dat \
+	    $$(find $(BUILD)/cov_$$cfg $(BUILD)/cov_unit/$$cfg -name coverage.dat | sort) || exit 1; \
+	done
+	$(PYTHON) dv/cov_report.py dv/cov_exclude.txt \
+	  $(foreach cfg,$(COV_CFGS),$(cfg)=$(BUILD)/cov_$(cfg).dat)
+
+# Outside CI: containment over CONTAIN_SEEDS ("a-b" or "a,b,c") per configuration, and
+# the limit sweeps of dv/tests/bench_limits.py; each prints BENCH lines.
+CONTAIN_SEEDS ?= 9201-9250
+SIM_EXTRA = PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA \
+	  -n $(TEST_JOBS) dv/tests/sim_extra.py
+
+contain:
+	CONTAIN_SEEDS=$(CONTAIN_SEEDS) $(SIM_EXTRA) -k contain; rc=$$?; cat $(BUILD)/contain_*.txt; exit $$rc
+
+bench:
+	$(SIM_EXTRA) -k bench; rc=$$?; cat $(BUILD)/bench_*.txt; exit $$rc
 
 elab:
 	@mkdir -p $(BUILD)
@@ -73,6 +105,27 @@ elab:
 	  grep -q "Number of cells\|cells" $(BUILD)/elab_$$top.txt || { echo "elab report missing for $$top"; exit 1; }; \
 	  echo "  $$top: no latch, loop, undriven or multiply driven net"; \
 	done
+
+# SymbiYosys proofs, one .sby per block; every task must end in PASS (FORMAL_SBY picks files,
+# FORMAL_JOBS caps the tasks sby runs at once).
+FORMAL_SBY  ?= $(wildcard dv/formal/*.sby)
+FORMAL_JOBS ?= 2
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); \
+	  tasks=$$(sby --dumptasks $$sby); start=$$(date +%s); \
+	  (cd dv/formal && sby -f -j $(FORMAL_JOBS) --prefix ../../$(BUILD)/formal/$$name $$name.sby) \
+	    > $(BUILD)/formal/$$name.log 2>&1; \
+	  echo "sby $$name: $$(( $$(date +%s) - start )) s"; \
+	  for task in $${tasks:-none}; do \
+	    dir=$(BUILD)/formal/$$name$${tasks:+_$$task}; \
+	    status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	    echo "  $$name $${tasks:+$$task }$${status:-NOT RUN}"; \
+	    [ "$$status" = PASS ] || fail=1; \
+	  done; \
+	done; exit $$fail
 
 # Sphinx over doc/, warnings as errors.
 doc:
@@ -85,6 +138,17 @@ synth:
 # Layout of robot-min through detailed routing and its sign-off report (hours; outside CI).
 pnr:
 	$(MAKE) -f syn/pnr.mk
+
+# Gate-level smoke test of robot-min's synthesized netlist in Icarus (outside CI). The
+# netlist is remade when missing or older than the RTL or the synthesis setup.
+GL_NETLIST ?= $(BUILD)/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v
+RTL_SRCS   := $(filter-out +incdir%,$(shell cat $(RTL_F))) $(wildcard rtl/*.svh)
+
+$(BUILD)/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v: $(RTL_SRCS) syn/config.mk
+	$(MAKE) -f syn/synth.mk netlist-min
+
+gl: $(GL_NETLIST)
+	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) dv/gl/run_gl.py $(GL_NETLIST)
 
 # One-line RTL faults of dv/mutants/mutants.tsv, each run on its own copy of the repository
 # in /tmp, two at a time (outside CI); prints the kill ratio.

@@ -15,11 +15,13 @@ filesets:
       - rtl/fdm_sync.sv
       - rtl/fdm_rst_sync.sv
       - rtl/fdm_rst_level.sv
+      - rtl/fdm_rst_seq.sv
       - rtl/fdm_hs_sync.sv
       - rtl/fdm_skid.sv
       - rtl/fdm_fifo.sv
       - rtl/fdm_ram_1r1w.sv
       - rtl/fdm_cdc_fifo.sv
+      - rtl/fdm_ingress_mon.sv
       - rtl/fdm_ingress.sv
       - rtl/fdm_pktfifo.sv
       - rtl/fdm_desc.sv

@@ -216,8 +216,8 @@ plan. The changes made for them were reviewed in turn (rows R26-R30).
      - medium
      - Trust from the third transfer after the core's reset, enable and request
        sent as 0 while ``core_up`` is low, and an input rule: ``aresetn`` low for at
-       least four ``wb_clk`` cycles.
-     - ``top_resets.block_reset_min_width_at_8_phases``; ``top_resets_runt.short_block_reset_pulse`` (below the input rule: fails, listed); ``top_cases.block_reset_*``
+       least four ``wb_clk`` cycles. Replaced by the closed-loop block reset (R35, R39).
+     - ``top_resets.block_reset_min_width_at_8_phases``; ``top_resets_runt.short_block_reset_pulse``; ``top_cases.block_reset_*``
    * - R27
      - The stale snapshot's soft-reset toggle differs from the core's reset echo:
        a drain nobody requested after ``aresetn``.
@@ -242,3 +242,156 @@ plan. The changes made for them were reviewed in turn (rows R26-R30).
      - low
      - ``pk_commit`` and ``pk_nbytes`` rows rewritten.
      - ``doc/interfaces.rst``
+
+Code review
+-----------
+
+A review of the RTL worked these cases through it; each has a directed test, written from
+the specification, that fails on the RTL as reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R31
+     - Every channel streams, MAX_BURST one to four beats, Bs withheld 2,000 cycles:
+       data grants stop at 14 of 16 slots (3 of 4 on robot-min), as a reserve is kept
+       for records that take handed slots.
+     - medium
+     - The reserve is gone: a data grant needs one free slot (``fdm_burst``, ``a_data_slot``);
+       a record still takes the slot its packet's last data B hands it.
+     - ``top_inflight.all_slots_in_flight``, ``long_b_latency`` (both configurations; the
+       bus count takes a B before an AW of the same cycle)
+   * - R32
+     - A one-burst packet is granted while AWREADY is low; an OKAY B on its ID arrives
+       first: it retires the write and frees its slot, the record can go before the
+       data's own B, and the data's DECERR is lost. Four such Bs free four slots and
+       overflow the AW queue (``a_awq_count`` fires).
+     - high
+     - A B is taken only while its ID has more AW and WLAST handshakes than Bs taken
+       (``fdm_cpl``, per-ID counts in flops); any other B is consumed, frees nothing and
+       sets GLB_ERR bit 0.
+     - ``top_glb.stray_b_while_aw_held``, ``stray_b_while_aw_held_data_decerr``,
+       ``four_stray_bs_while_aw_held``
+   * - R33
+     - RING_BASE = 2^AddrBits - 16, RING_LOG2 = 1: enable is accepted and slot 1 wraps to
+       address 0.
+     - high
+     - CTRL enable gets ERR when base + 16 x 2^RING_LOG2 > 2^AddrBits, from a flag
+       registered after each ring register write (``fdm_wb_ch``, ``a_ring_flag``).
+     - ``top_errors.ring_at_top_of_address_space`` (a ring ending exactly at the top
+       works)
+   * - R34
+     - Four statuses outstanding, status FIFO full: a runt's last beat, or an idle close
+       before the commit point, waits for a status entry it never writes; TREADY falls.
+     - medium
+     - A last beat waits for status space only if it ends a committed packet
+       (``fdm_pktfifo``, ``a_runt_no_status_wait``).
+     - ``unit_pkt.runt_end_with_status_fifo_full``
+   * - R35
+     - A 40 ns ``aresetn`` (the input rule's minimum) with a 20 MHz or 10 MHz ``s_clk``:
+       the core leaves reset before that stream domain has seen it and
+       ``a_pub_forward`` fires.
+     - high
+     - Closed-loop block reset (``fdm_rst_seq``): the core and every FIFO core half stay
+       in reset until each stream block reset and the control snapshot ends were sampled
+       low after the pulse; no width rule (``a_core_after_seen``, ``a_ch_with_core``).
+     - ``top_resets.block_reset_40ns_slow_stream_clock_at_8_phases``,
+       ``block_reset_with_10mhz_stream_clock``, ``two_block_resets_100ns_apart``
+   * - R36
+     - Channel halted, soft reset, IRQ_STATUS cleared; ``aresetn`` at some offsets after
+       the clear sets the channel's error bit again (12 of 40 offsets on robot-main).
+     - medium
+     - ``fdm_hs_sync`` resets only its toggles; the held bundle changes only at a launch,
+       and a source launches only once its acknowledge synchronizer shows the real
+       acknowledge (``a_hold_stable_at_load``, ``a_launch_acked``).
+     - ``top_resets.no_error_interrupt_from_block_reset``
+   * - R37
+     - Reads right after a 15 ns ``wb_rstn`` return reset values of core-side state:
+       CNT_PROTO, STATUS cause, ERR_INDEX and GLB_ERR read 0 on the first access.
+     - medium
+     - The control-side snapshot ends take only the block reset, so reads after
+       ``wb_rstn`` return the last delivered value.
+     - ``top_reset.reads_right_after_control_reset``
+   * - R38
+     - Drop policy, hundreds of descriptors posted, Bs slow: the ingress runs out of
+       tokens and counts the drops as DROP_NODESC, as if nothing were posted.
+     - low
+     - CNT_DROP_BEHIND at 0x4C; ``fdm_desc`` reports ``posted`` in the control bundle to
+       the stream side (``a_drop_one_counter``).
+     - ``top_policy.drop_behind_counted_apart``
+   * - R39
+     - After ``aresetn`` the core trusted control snapshots from the third transfer on,
+       which rested on the pulse width; two resets 100 ns apart with an enable between
+       were untested.
+     - medium
+     - The control source end resets with the block after the core; the core trusts the
+       first transfer after its reset.
+     - ``top_resets.two_block_resets_100ns_apart``, ``block_reset_min_width_at_8_phases``,
+       ``top_resets_runt.short_block_reset_pulse``
+   * - R40
+     - (found while building R35) A stream clock stopped during ``aresetn`` would hold the
+       whole block in reset.
+     - medium
+     - After 4096 ``aclk`` cycles the core and control leave reset without that channel;
+       it stays in reset and reads as soft reset pending until its clock runs.
+     - no committed test; ``fdm_rst_seq`` ``a_ch_after_seen`` and cover ``c_late_channel``
+
+Review of the code-review changes
+---------------------------------
+
+The two changes that move the architecture (all write slots usable, R31; the closed-loop
+block reset, R35) were reviewed before they were built by a reviewer who had no part in
+them, working concrete cases through the proposals. S rows: write slots; B rows: block reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - robot-main, WREADY low, 16 data bursts past AW: a B on ID 1 for a write whose W
+       has not gone out is taken (it counts against the AW handshake), frees a slot,
+       and the 17th grant finds the W order queue full; its AW goes out with no W.
+     - medium
+     - A B is taken only while its ID has more AW handshakes and more WLAST
+       handshakes than Bs (``fdm_cpl``); any other B is stray (GLB_ERR bit 0).
+     - SVA ``a_wlast_out_le_tags``, ``a_b_pop_has_tag`` (``fdm_cpl``), ``a_w_ch``
+       (``fdm_burst``); no directed test of a B before WLAST yet
+   * - B1
+     - The proposal's list of clears while the control side's block reset is low left
+       out the baselines (status valid, halt and soft-reset baselines, freshness,
+       coalescer rebase): with the status ends reset on ``aresetn``, IRQ_STATUS would
+       read 0x0001_0000 after every pulse, HEAD 5 -> 0 would count 65,531 completions.
+     - medium
+     - Every clear ``core_up`` gave is taken from ``w_blk_rst_n`` itself, ahead of the
+       compares.
+     - ``fdm_wb_ch`` ``a_core_down_rebases``, ``a_core_down_no_err_irq``;
+       ``top_resets.no_error_interrupt_from_block_reset``
+   * - B2
+     - Same omission: the enable-write guard is not re-armed after ``aresetn``; an enable
+       written about 55 ns after the control side's release rides in the first trusted
+       snapshot and ``need_low`` keeps the channel DISABLED while CTRL reads enable 1.
+     - medium
+     - Freshness clears while ``w_blk_rst_n`` is low: enable and TAIL writes get ERR
+       until the second status transfer after it.
+     - ``fdm_wb_ch`` ``a_fresh_clear``; ``top_resets.two_block_resets_100ns_apart``
+   * - B3
+     - ``wb_rstn`` taken on a ``wb_clk`` edge leaves the Wishbone port live for two edges
+       in reset: ACK or ERR high while RST_I is asserted (*Wishbone B4*, reset
+       operation).
+     - low
+     - The port flops take ``wb_rstn`` at once; the register file two edges later with
+       its own STALL copy (an asynchronous reset on its write enables was not taken: a
+       torn register could ride in a snapshot).
+     - ``top_resets.short_control_reset_pulse``; ``fdm_wb`` ``a_stall_copies``,
+       ``a_port_first``

@@ -22,26 +22,37 @@ Resets and domain levels (made in ``fdm_top``)
 ============== =========== ====================================================
 signal         domain      meaning
 ============== =========== ====================================================
-a_rst_n        aclk        core reset (``aresetn``)
-w_rst_n        wb_clk      control reset (``wb_rstn``)
-s_blk_rst_n[i] s_clk[i]    block reset in stream domain i: FIFO write half,
-                           token/status FIFO ends, snapshot ends, counters
+a_rst_n        aclk        core reset (``aresetn`` through ``fdm_rst_seq``)
+a_ch_rst_n[i]  aclk        channel i's FIFO core half; low longer for a stream
+                           clock that did not run through the block reset
+w_port_rst_n   wb_clk      Wishbone port and ``irq`` (``wb_rstn``, at once)
+w_rst_n        wb_clk      control registers (``wb_rstn``, on an edge)
+w_blk_rst_n    wb_clk      control snapshot ends (from ``a_rst_n``); low is also
+                           "core in reset": clear enable, TAIL, request, baselines
+w_cnt_rst_n[i] wb_clk      counter end of channel i (from ``a_ch_rst_n[i]``)
+s_blk_rst_n[i] s_clk[i]    block reset in stream domain i (from
+                           ``a_ch_rst_n[i]``): FIFO write half, token/status
+                           FIFO ends, snapshot ends, counters
 s_frm_rst_n[i] s_clk[i]    ``s_rstn[i]``: monitor, skid, packer framing only
 wb_up          aclk        0 while ``wb_rstn`` is low: soft reset of every channel
 s_up[i]        aclk        0 while the framing reset of stream i is on: soft reset
-                           of channel i
-core_up        wb_clk      0 while ``aresetn`` is low: clear enables, resend
+                           of channel i (also while ``a_ch_rst_n[i]`` is low)
 s_up_wb[i]     wb_clk      0 while ``s_rstn[i]`` is low: channel i's status is
                            not fresh (soft reset reads pending)
 ============== =========== ====================================================
 
-The four levels are ``fdm_rst_level``: an ``fdm_rst_sync`` clocked by the receiving
+``fdm_rst_seq`` holds ``a_rst_n`` and ``a_ch_rst_n`` low from any ``aresetn`` pulse
+until it has sampled ``w_blk_rst_n`` and every ``s_blk_rst_n[i]`` low (or, for a
+stream, 4096 aclk cycles have passed; that channel is released once its stream is
+seen in reset). The groups fed from it, and ``w_rst_n``, assert on an edge of their
+clock two edges after their source (``fdm_rst_sync`` with ``SyncAssert``).
+
+The three levels are ``fdm_rst_level``: an ``fdm_rst_sync`` clocked by the receiving
 domain, then an ``fdm_sync`` there, so both edges are synchronous and a pulse of any
 length gives a low level of at least one receiving cycle (low within two cycles of
 its source falling, high three to four cycles after it rises). The source is the
-other domain's synchronized reset (``w_rst_n``, ``a_rst_n``, ``s_frm_rst_n[i]``),
-except ``s_up_wb[i]``, which takes the ``s_rstn[i]`` pin. ``s_blk_rst_n[i]`` (from
-``a_rst_n``) and ``s_frm_rst_n[i]`` assert and de-assert on an ``s_clk[i]`` edge.
+other domain's synchronized reset (``w_rst_n``, ``s_frm_rst_n[i]``), except
+``s_up_wb[i]``, which takes the ``s_rstn[i]`` pin.
 
 Ingress to packet FIFO (stream domain, per channel)
 ---------------------------------------------------
@@ -64,8 +75,9 @@ pk_runt      with ``pk_last``: the packet never committed; the packer rewinds
 pk_bytes     with ``pk_last``: bytes written (after truncation)
 pk_flags     with ``pk_last``: ``fdm_flags_t`` of the packet
 pk_ts        with ``pk_last``: time stamp sampled at the first beat's handshake
-pk_ready     packer can take a beat: row space, status FIFO space (at last),
-             and no row write pending from the previous beat
+pk_ready     packer can take a beat: row space, status FIFO space (at a last
+             beat that is not a runt), and no row write pending from the
+             previous beat
 ============ ===================================================================
 
 ``tok_valid/len/off`` is the head of the token FIFO (stream side); the
@@ -73,8 +85,9 @@ ingress pops it with ``tok_pop`` (pulse) in the cycle of the handshake of
 ``pk_last && !pk_runt``. A runt keeps its token. Bytes past ``tok_len`` are
 discarded and set ``trunc``.
 
-``s_run`` (channel RUNNING), ``s_stall`` (policy), ``s_runt_min``,
-``s_idle_gap`` come from the core through a handshake snapshot. ``s_flush`` is
+``s_run`` (channel RUNNING), ``s_stall`` (policy), ``s_posted`` (TAIL differs from
+the next token's index, from fdm_desc ``posted``), ``s_runt_min``, ``s_idle_gap`` come
+from the core through a handshake snapshot. ``s_flush`` is
 high while the stream half of the FIFO is being flushed for a soft reset; the
 ingress then discards the open packet to its end (framing kept) and sends no
 ``pk_*`` beats for it. The ingress also discards the open packet after its
@@ -115,6 +128,9 @@ ring_base/log2 latched per channel on ``ch_start[i]``
 tail           live from the control snapshot
 head           from fdm_cpl
 tok_push/len   one pulse per valid descriptor, in ring order (off = addr[OFF-1:0])
+posted         level, registered: TAIL differs from the ring index of the next
+               token to send and no poison slot has stopped fetching (for
+               DROP_BEHIND)
 hd_*           oldest valid prefetch slot not yet popped: buffer address, length,
                record address (latched base + 16 x slot);
                ``hd_valid`` low when the oldest slot is poison or there is none
@@ -139,8 +155,8 @@ Record request, fdm_cpl -> fdm_burst: ``rec_valid/rec_ready`` with
 ``rec_ch``, ``rec_addr`` (16-byte aligned) and ``rec_data`` (128 bits:
 [63:0] time stamp, [95:64] bytes, [127:96] status word). The handshake is the
 grant: the record takes the slot its packet's last data B handed it, no new one,
-so ``rec_ready`` is tied high; it enters the W order queue and on 64-bit data is
-a two-beat burst, low half first.
+so ``rec_ready`` is tied high (``fdm_cpl`` asserts it for every request); it enters
+the W order queue and on 64-bit data is a two-beat burst, low half first.
 
 Tags, fdm_burst -> fdm_cpl: one ``tag_valid`` pulse per grant, data or record,
 in grant order (= AW order), within a cycle of the grant. ``tag_rec`` marks a
@@ -149,7 +165,8 @@ record; ``tag_last`` marks the last data burst of a packet and then
 the packet for its completion record.
 
 Write slots, fdm_cpl -> fdm_burst, all registered. fdm_burst owns the count:
-+1 per data grant, minus ``slot_free`` and ``slot_release``.
++1 per data grant, minus ``slot_free`` and ``slot_release``; data is granted while the
+count is below WrSlots, records whatever it is.
 
 ================ ============================================================
 slot_free        pulse per B that retires a write and frees its slot
@@ -157,10 +174,15 @@ slot_hand        pulse per last data B that makes a record due (all OKAY,
                  RUNNING or PAUSED): the slot passes to the record and is freed
                  by the record's B; fdm_burst uses it in checks only
 slot_release     count (0..WrSlots) of handed slots freed without a record: the
-                 channel started DRAINING while the record was due, read or queued
+                 channel started DRAINING while the record was due or read
 ================ ============================================================
 
-A B with no tag outstanding on its ID frees nothing and sets ``unexp_b``.
+AW and WLAST handshakes, bus -> fdm_cpl, registered in fdm_cpl: ``aw_done`` (AWVALID
+and AWREADY) with AWID, ``wlast_done`` (WVALID, WREADY and WLAST) with ``w_ch``, the
+channel fdm_burst sends beside each W beat. Per ID it counts AW handshakes minus Bs taken
+and WLAST handshakes minus Bs taken (0..WrSlots each, flops); a B is taken, and pops its
+tag, only while both are non-zero. Any other B, also one for a write whose tag is in but
+whose AW or WLAST is still held, frees nothing and sets ``unexp_b``.
 
 Channel state (fdm_cpl, aclk)
 -----------------------------
@@ -204,14 +226,19 @@ way; ``cnt[i]`` (``fdm_cnt_t``) crosses from stream domain i. Values in
 ``ctl`` are already saturated (``max_beats`` in beats, 1..limit/B).
 
 ``ctl[i].valid`` is 1 in every snapshot the control domain sends. In the core it
-reads 0 in the reset value and until the third transfer after the core reset (the
-first two may have been captured before the control domain saw it); ``fdm_chctl``
-acts on enable and the soft-reset toggle only while it is 1, and a channel starts
-only once a valid snapshot has shown enable = 0. ``enable`` and ``sr_req`` are sent
-as 0 while ``core_up`` is low.
+reads 0 in the reset value and until the first transfer after the core reset (the
+control source end is reset with the block and launches only after the clears);
+``fdm_chctl`` acts on enable and the soft-reset toggle only while it is 1, and a
+channel starts only once a valid snapshot has shown enable = 0.
+
+Each ``fdm_hs_sync`` resets only its request and acknowledge toggles (and the
+destination copy, to the source's reset state); the held bundle changes only at a
+launch, and a source launches only once its acknowledge synchronizer holds the real
+acknowledge (third edge after its reset). Both ends of every instance reset on the
+same block-reset event; ``wb_rstn`` and ``s_rstn[i]`` reset none.
 
 In the control domain the status snapshot is *fresh* from the second
-``sts_update`` after its own reset, ``core_up`` and ``s_up_wb[i]`` are all high
+``sts_update`` after its own reset, ``w_blk_rst_n`` and ``s_up_wb[i]`` are all high
 (the first may have been captured before the reset). Until then, while it shows
 DRAINING, and in the cycle a ``rst_done`` toggle is applied, a soft reset is
 pending: CTRL.soft_reset reads 1 and enable = 1 and TAIL writes get ERR (ring

@@ -65,7 +65,8 @@ Configurations
 ~~~~~~~~~~~~~~
 
 One ``fdm_cfg_t`` in ``rtl/fdm_pkg.sv``; ``fdm_top`` defaults to robot-main,
-``fdm_top_min`` wraps robot-min with its AXI types.
+``fdm_top_min`` wraps robot-min with its AXI types. The AXI types take their widths from
+the configuration, and ``fdm_top`` checks every one against its ``Cfg`` at elaboration.
 
 ============================== ============================ ============================
 item                           robot-main (``CfgMain``)     robot-min (``CfgMin``)
@@ -76,7 +77,6 @@ AXI address width              40                           32
 AXI ID width (ID = channel)    3                            1
 packet FIFO per channel        4 KiB, 256 rows              1 KiB, 128 rows
 writes in flight               16                           4
-slots kept for records         2                            1
 descriptors prefetched         4 per channel                4 per channel
 descriptor read                1 beat                       2 beats
 completion record write        1 beat                       2 beats, low half first
@@ -89,7 +89,9 @@ completion packet-info store   256 x 192 bits, 2 x 3 macros 16 x 128 bits in flo
 
 Limits follow ``max_burst_limit`` = min(4 KiB, 256 beats, FIFO / 2) and
 ``runt_min_limit`` = FIFO bytes - 2 rows. RAMs map to macros only with
-``FDM_ASAP7_MACROS`` defined; simulation uses the wrapper's own model.
+``FDM_ASAP7_MACROS`` defined; simulation uses the wrapper's own model, and checks that
+a read hits a row written since the write-domain reset and not one whose write clock
+edge falls in the read clock cycle ending at the read edge.
 
 Units
 -----
@@ -103,7 +105,7 @@ Units
      - domain
      - job
    * - ingress
-     - ``fdm_ingress``, ``fdm_skid``
+     - ``fdm_ingress``, ``fdm_ingress_mon``, ``fdm_skid``
      - stream
      - raw-bus monitor, registered skid on TREADY, token claim, drop/stall policy,
        truncation, runt and idle close, byte packing, counters
@@ -171,7 +173,8 @@ k is the memory beat at the buffer's beat address + k. ``wr_ptr`` runs ahead of
 ``commit_ptr`` until the commit point; a runt rewinds ``wr_ptr``. The published
 pointer steps one row per ``s_clk`` toward ``commit_ptr`` and never past the end
 row of the oldest status entry the core has not popped. FIFO full back-pressures
-TREADY whatever the policy.
+TREADY whatever the policy; a full status FIFO holds only a committed packet's last
+beat, never a runt's (idle close included), which pushes no status.
 
 *Burst.* Per channel, two registered stages size the next burst:
 
@@ -182,18 +185,23 @@ another published row). The grant takes a write slot and advances the cursor.
 The second stage also registers the cursor, buffer rows and rows granted after the
 burst, so the grant only selects them; a claimed buffer's rows are rounded up a
 cycle after the claim, so no wide add follows the slot or grant mux.
-Data bursts take a slot only while more than the reserved count are free. A
-packet's last data B that makes its record due does not free its slot: the slot
-passes to the record (``slot_hand``), whose grant takes none, so a record never
+Data bursts take any free slot; none is kept back for records. A packet's last
+data B that makes its record due does not free its slot: the slot passes to the
+record (``slot_hand``), whose grant takes none, so a record never
 waits for a slot, whatever data took meanwhile; the record's B frees it. A record
 dropped because its channel starts DRAINING frees its slot (``slot_release``, a
 registered count). Records are granted ahead of data. WSTRB is the first-beat mask
 AND the last-beat mask, the last also clamped to the buffer end.
 
 *Completion.* All writes of a channel share its AWID, so its Bs pop its tag FIFO in
-order. When the last data B of a packet returns and every B of the packet was
-OKAY, the record is built from the packet-info store at the slot's record address
-and requested. HEAD advances only on an OKAY record B whose index equals HEAD.
+order. A tag enters at the grant, before its AW and W go out, so a B is taken only
+while its ID has more AW handshakes and more WLAST handshakes than Bs taken (flop
+counts per ID), as a slave may answer only then; any other B, one for a write still
+held on AW or W included, is stray. A B taken early would free a slot whose write still
+holds an AW or W order queue entry. When the last data B of a packet returns and every
+B of the packet was OKAY, the record is built from the packet-info store at the slot's
+record address and requested. HEAD advances only on an OKAY record B whose index
+equals HEAD.
 
 AXI master usage: AWID/ARID = channel, INCR, AxSIZE = bus width, AxLOCK, AxCACHE,
 AxPROT, AxQOS = 0; BREADY and RREADY are always high (R space is reserved before
@@ -223,7 +231,7 @@ packet status, stream -> core   4-entry gray-pointer flop FIFO   ``fdm_pktfifo``
                                                                  ``u_status_fifo``
 tokens, core -> stream          4-entry gray-pointer flop FIFO   ``fdm_pktfifo``
                                                                  ``u_token_fifo``
-run, policy, RUNT_MIN,          handshake bundle, latest wins    ``fdm_pktfifo``
+run, policy, posted, RUNT_MIN,  handshake bundle, latest wins    ``fdm_pktfifo``
 IDLE_GAP, core -> stream                                         ``u_ctl_sync``
 flush request / acknowledge     2-flop levels, four-phase        ``fdm_pktfifo``
                                                                  ``u_flush_req_sync``,
@@ -234,10 +242,10 @@ global error, core -> WB        handshake bundle, resampled      ``fdm_wb`` ``u_
 counters, stream -> WB          handshake bundle, resampled      ``fdm_wb_ch`` ``u_cnt_sync``
 soft-reset request / echo       toggle bits in the control and   ``fdm_wb_ch``, ``fdm_chctl``
                                 status snapshots
-reset de-assertion              ``fdm_rst_sync``                 ``fdm_top``
+block reset                     ``fdm_rst_seq`` closed loop,     ``fdm_top`` ``u_rst_seq``
+                                ``fdm_rst_sync`` per group
 reset levels into other         ``fdm_rst_level``: ``wb_up``,    ``fdm_top``
-domains                         ``s_up[i]``, ``core_up``,
-                                ``s_up_wb[i]``
+domains                         ``s_up[i]``, ``s_up_wb[i]``
 =============================== ================================ ============================
 
 Every crossing gray pointer is a source-domain register that moves by at most one
@@ -249,12 +257,60 @@ with an old ring base.
 Resets
 ~~~~~~
 
-All resets are active low. ``aclk`` and ``wb_clk`` logic resets asynchronously,
-de-asserted through ``fdm_rst_sync``. In a stream domain both groups (block and
-framing) assert and de-assert on an ``s_clk`` edge (``fdm_rst_sync`` with
-``SyncAssert``): each group keeps running while the other resets and samples its
-flops, TREADY among them, so an asynchronous assert there would be a reset-domain
-crossing.
+All resets are active low and de-assert through ``fdm_rst_sync``. A group whose
+neighbours in the same clock keep running and sample its flops asserts on an edge of
+that clock (``SyncAssert``), so no flop samples one that resets mid-cycle.
+
+================== ======== ========================== ======================================
+reset group        clock    asserts                    contents
+================== ======== ========================== ======================================
+``a_rst_n``        aclk     with ``aresetn``           fdm_desc, fdm_burst, fdm_cpl, control
+                                                       snapshot end
+``a_ch_rst_n[i]``  aclk     with ``aresetn``           core half of ``fdm_pktfifo`` i
+``s_blk_rst_n[i]`` s_clk[i] 2nd edge after             FIFO write half, token and status
+                            ``a_ch_rst_n[i]``          ends, snapshot end, counters; the open
+                                                       packet is discarded to its end
+``s_frm_rst_n[i]`` s_clk[i] 2nd edge after             monitor, skid, claim, packer framing
+                            ``s_rstn[i]``
+``w_port_rst_n``   wb_clk   with ``wb_rstn``           Wishbone port (STALL, ACK, ERR, DAT),
+                                                       ``irq``
+``w_rst_n``        wb_clk   2nd edge after the port    registers, coalescers, status tracking
+``w_blk_rst_n``    wb_clk   2nd edge after ``a_rst_n`` status and global ends, control
+                                                       source
+``w_cnt_rst_n[i]`` wb_clk   2nd edge after             counter end of channel i
+                            ``a_ch_rst_n[i]``
+================== ======== ========================== ======================================
+
+The block reset is a closed loop (``fdm_rst_seq``, aclk). Any ``aresetn`` pulse the
+cell library accepts clears ``a_rst_n`` and every ``a_ch_rst_n[i]``; they stay low
+until the sequencer has sampled ``w_blk_rst_n`` and each ``s_blk_rst_n[i]`` low after
+the pulse (two-flop syncs reset by the pulse), then rise in one aclk edge:
+
+::
+
+    aresetn          ~~\_/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+    a_rst_n,         ~~\________________________/~~~~~~~~~~~~~   aclk
+    a_ch_rst_n[i]
+    w_blk_rst_n      ~~~~~\______________________:___/~~~~~~~~   2nd wb_clk edge, 4th after
+    s_blk_rst_n[i]   ~~~~~~~~~\__________________:_____/~~~~~~   2nd s_clk edge, 4th after
+                               seen low ->     release
+
+So at every release both ends of every crossing are in reset, and no width rule
+applies. The core leaves reset at most two periods of the slowest stream clock or
+of ``wb_clk``, plus four aclk cycles, after the pulse; the streams four of their
+edges after that. A group released for one edge when a new pulse
+lands during its release changes no crossing register in that edge (asserted:
+``fdm_pktfifo`` ``a_first_edge_quiet``, ``fdm_cdc_fifo``, ``fdm_hs_sync``).
+
+Stream clocks run from 0 (stopped) to 200 MHz. A stream block reset not seen within
+4096 aclk cycles (8.2 us at 500 MHz: a clock slower than about 0.4 MHz, or stopped) is
+left behind: the core and control leave reset, and only that channel waits.
+``a_ch_rst_n[i]`` stays low, so its FIFO core half, stream block group and counter
+end stay in reset; the core treats it as under ``s_rstn[i]`` (DRAINING, soft reset
+pending, counters read 0). When the clock runs, the stream side takes the reset at
+its second edge (the synchronizer's first flops were cleared asynchronously), the
+sequencer releases the channel and it drains and flushes as after ``s_rstn[i]``.
+``aclk`` and ``wb_clk`` must run.
 
 .. list-table::
    :header-rows: 1
@@ -264,24 +320,32 @@ crossing.
      - resets
      - other domains see
    * - ``aresetn``
-     - core; in every stream domain (as ``s_blk_rst_n[i]``, from the core's
-       synchronized reset) the FIFO write half, token and status FIFO ends, snapshot
-       ends and counters; the open packet is discarded to its end
-     - control: ``core_up`` low clears enable, TAIL and the soft-reset request, makes
-       the ring registers writable and re-baselines the coalescer; an accepted
-       Wishbone cycle still completes
+     - every block-reset group above: core, FIFO core halves, stream blocks,
+       control snapshot and counter ends
+     - control: ``w_blk_rst_n`` low clears enable, TAIL and the soft-reset request,
+       makes the ring registers writable and re-baselines status, coalescer and
+       error bit; the registers keep their values; an accepted Wishbone cycle
+       completes
    * - ``wb_rstn``
-     - control domain only: registers to reset values, ``irq`` low, STALL high
+     - control port at once (STALL high, no ACK, ``irq`` low), then the registers
+       to reset values; the snapshot ends are kept
      - core: ``wb_up`` low is a soft reset of every channel
    * - ``s_rstn[i]``
      - channel i's monitor, skid, claim and packer framing only
      - core: ``s_up[i]`` low is a soft reset of channel i; control: soft reset
        pending
 
-Another domain sees a reset as a level (``fdm_rst_level``): a reset synchronizer
-clocked by the receiving domain catches a pulse of any length, and a two-flop
-sync after it makes both edges synchronous. The level is taken from the source
-domain's synchronized reset (``a_rst_n``, ``w_rst_n``, ``s_frm_rst_n[i]``), so one
+After ``wb_rstn`` STATUS, ERR_INDEX, HEAD, the counters and GLB_ERR read the value
+last delivered: a snapshot is at most 3 source plus 6 ``wb_clk`` cycles old (status
+about 66 ns at 500/100 MHz; counters about 360 ns at a 10 MHz stream clock). After
+``aresetn`` the snapshot ends hold their reset values, which are the core's and
+stream's reset state, until the first transfers arrive. A request the register file
+takes after the port has entered reset gets no response and is undone by the reset.
+
+Another domain sees ``wb_rstn`` or ``s_rstn[i]`` as a level (``fdm_rst_level``): a
+reset synchronizer clocked by the receiving domain catches a pulse of any length,
+and a two-flop sync after it makes both edges synchronous. The level is taken from
+the source domain's synchronized reset (``w_rst_n``, ``s_frm_rst_n[i]``), so one
 synchronizer decides whether a runt pulse happened and the core drains exactly for
 the framing resets the stream side took. The control domain takes ``s_rstn[i]``
 from the pin, for the earliest view.
@@ -293,16 +357,15 @@ a requested soft reset. After ``s_rstn[i]`` the stream side drops every packet (
 running, drop policy, whatever CTRL says) until that flush reaches it, so the rest
 of a cut packet never frames as a new one (``fdm_pktfifo``).
 
-After ``aresetn`` the first control snapshots the core receives may predate the
-control domain's clears; the core trusts them (``valid``) from the third transfer
-after its reset, and until then neither enable nor the soft-reset toggle acts; a
-channel starts only after a trusted snapshot with enable low (``need_low``).
+The control source end is reset with the block after the core and launches only
+after the clears, so the core trusts control snapshots (``valid``) from the first
+transfer after its reset; until then neither enable nor the soft-reset toggle acts,
+and a channel starts only after a trusted snapshot with enable low (``need_low``).
 
-Input rules: clocks run during and after every reset; ``aresetn`` is held low for
-at least four ``wb_clk`` cycles (longer than ``core_up`` takes to fall, so the
-trusted snapshots were captured after the clears); ``s_rstn[i]`` and ``wb_rstn`` may
-be of any width the cell library accepts. The stream source is reset with
-``s_rstn[i]``; TREADY is a flop that is low in reset.
+Input rules: ``aclk`` and ``wb_clk`` run during and after every reset; ``aresetn`` is
+asserted at power-up; ``aresetn``, ``s_rstn[i]`` and ``wb_rstn`` may be of any width
+the cell library accepts. The stream source is reset with ``s_rstn[i]``; TREADY is a
+flop that is low in reset.
 
 Descriptors and completion records
 ----------------------------------
@@ -426,9 +489,14 @@ bit  flag      set when
                closed and the next beat starts a new one
 ==== ========= =================================================================
 
-Drop counts: DROP_NODESC when a packet starts with no token or the channel not
-RUNNING under the drop policy (accepted and discarded to TLAST); DROP_RUNT when a
-packet ends before its commit point (rewound, token kept, no record).
+Drop counts, under the drop policy (packet accepted and discarded to TLAST):
+DROP_BEHIND when a packet starts RUNNING with no token while descriptors are posted
+beyond the tokens sent (TAIL differs from the index of the next token, as ``fdm_desc``
+last reported it, and no rejected descriptor has stopped the fetch); DROP_NODESC when
+it starts with no token and none posted, or the channel not RUNNING. DROP_RUNT when a packet ends before its commit point (rewound,
+token kept, no record). The posted bit crosses in the core-to-stream control snapshot,
+so it lags TAIL writes and token sends by a transfer: a drop within that window may
+count in either.
 
 Containment rules
 ~~~~~~~~~~~~~~~~~
@@ -437,12 +505,13 @@ Containment rules
   at both ends and WSTRB masks both partial beats (asserted in ``fdm_burst_size``).
 * No burst crosses 4 KiB (asserted in ``fdm_burst_size`` and ``fdm_burst``).
 * AW issues only when every row of the burst is published, so W never waits.
-* Writes in flight never exceed the slots; data leaves the reserve to records
-  (asserted in ``fdm_burst``).
+* Writes in flight never exceed the slots, and data may use all of them: records take
+  none of their own (asserted in ``fdm_burst``).
 * Stream faults, descriptor faults and B or R errors halt or flag only their own
   channel; a HALTED channel discards so its FIFO cannot back up for ever.
-* A B or R on an ID with nothing outstanding is consumed, frees nothing and sets a
-  GLB_ERR bit; reads retire by beat count, and RLAST on the wrong beat is RD_LAST.
+* A B on an ID with no write past both AW and WLAST left unanswered, or an R on an
+  ID with no read outstanding, is consumed, frees nothing and sets a GLB_ERR bit;
+  reads retire by beat count, and RLAST on the wrong beat is RD_LAST.
 * VALID and payload hold until READY on every master channel (asserted).
 
 Register map
@@ -470,8 +539,9 @@ offset name       access reset        fields
                                       a new event in the cycle of its clear wins
 0x014  IRQ_ENABLE RW     0            same bits; ``irq`` = OR of STATUS AND ENABLE, registered
 0x018  TIME_PRE   RW     0            [15:0] one coalescing tick every TIME_PRE + 1 ``wb_clk``
-0x01C  GLB_ERR    RO     0            [0] B on an ID with no write outstanding, [1] R on an ID
-                                      with no read outstanding; sticky until ``aresetn``
+0x01C  GLB_ERR    RO     0            [0] B on an ID with no write past AW and WLAST unanswered,
+                                      [1] R on an ID with no read outstanding; sticky until
+                                      ``aresetn``
 ====== ========== ====== ============ ==========================================================
 
 Channel page
@@ -529,12 +599,13 @@ ERR, with no effect:
 * a write to RING_BASE_LO, RING_BASE_HI or RING_LOG2 unless DISABLED (RW* above),
   or while a requested soft reset is pending;
 * a CTRL write with enable = 1, or a TAIL write, while a soft reset is pending;
-* a CTRL write with enable = 1 when the ring would pass the top of the address space
-  (base + 16 x 2^RING_LOG2 > 2^AddrBits).
+* a CTRL write with enable = 1 while DISABLED if the ring passes the top of the
+  address space: RING_BASE + 16 x 2^RING_LOG2 > 2^AddrBits (it may end exactly at the
+  top). The check is a flag registered after each ring register write.
 
 A soft reset is pending, and CTRL.soft_reset reads 1, from the request until the
 cycle after its echo, and also for resets the control domain did not request: from
-its own reset, ``core_up`` low or ``s_rstn[i]`` low until the second status
+its own reset, ``w_blk_rst_n`` low or ``s_rstn[i]`` low until the second status
 snapshot after them (the first may have been captured before), then while that
 snapshot shows DRAINING, and in the cycle ``rst_done`` is applied. Writes then would
 be undone when the drain ends. ``s_rstn[i]`` reaches the control domain two to
@@ -585,8 +656,8 @@ lists tests; it records no results.
      - ``top_boundary::four_bytes_below_4k``, ``buffer_ends_at_4k``
    * - stream clocks slower and faster than ``aclk``, randomized periods (R1)
      - ``top_clocks::fixed_fast_and_slow``, ``randomized_periods``; ``unit_pkt::clean_traffic``
-   * - writes in flight never exceed the slots, robot-min (R2)
-     - ``top_inflight::long_b_latency``
+   * - writes in flight never exceed the slots (R2); every slot used with Bs withheld (R31)
+     - ``top_inflight::long_b_latency``, ``all_slots_in_flight``
    * - zero- and one-byte packets at every offset, runts (R8)
      - ``top_small::zero_and_one_byte``, ``zero_byte_on_every_channel``
    * - TVALID withdrawn or TDATA changed while stalled (FIFO full; no descriptor)
@@ -627,18 +698,22 @@ lists tests; it records no results.
      - ``top_regmap::reset_values_and_access``, ``unmapped_channel_offsets``
    * - coalescing by count and by time, error bit, W1C, ``irq`` level
      - ``top_irq::count_threshold``, ``time_threshold_when_completions_stop``, ``count_and_time_together``, ``error_bit_w1c_and_level``, ``error_bit_on_short_halt``
-   * - throughput: all channels, 1,500-byte packets, 100-cycle B, no drop
+   * - throughput: all channels, 1,500-byte packets at a beat per stream cycle, 100-cycle
+       B: no stall cycle (TVALID high, TREADY low), drop or truncation; model match
      - ``top_bench::throughput``
-   * - record AW within 64 cycles of the packet's last B
-     - ``top_bench::latency``, ``latency_awready_backpressure``
+   * - every record matched to its packet; record AWVALID 1..64 cycles after the
+       packet's last data B
+     - ``top_bench::throughput``, ``latency``, ``latency_awready_backpressure``
    * - ``wb_rstn`` under traffic with the master checked; ``aresetn`` during a Wishbone cycle (R4)
      - ``top_reset::control_reset_under_traffic``, ``block_reset_during_wishbone_cycle``
    * - ``s_rstn[i]`` under traffic at the top level; other channels lose nothing (R3)
      - ``top_reset::stream_reset_under_traffic``; ``unit_pkt::frame_reset_discards_until_flush``
    * - soft reset with writes in flight mid-packet; poll and re-arm at once; no spurious interrupt (R15, R16, R17)
      - ``top_reset::soft_reset_with_writes_in_flight``
-   * - random fault injection on all channels: zero bytes outside posted buffers
-     - ``top_contain::containment``
+   * - random fault injection on all channels: zero bytes outside posted buffers; each
+       completed packet's record and buffer against its packet; no W beat without an AW
+     - ``top_contain::containment`` (6 seeds); ``make contain`` (50 seeds per
+       configuration)
    * - WRR share by weight; equal weights
      - ``top_arb::wrr_share_by_weight``, ``wrr_share_equal_weights``
    * - W streams granted bursts back to back
@@ -657,13 +732,46 @@ lists tests; it records no results.
      - ``top_cases::runt_min_above_buffer_length``, ``runt_min_above_buffer_length_127``
    * - resets the control domain did not request: pending, no write undone, coalescer (R20)
      - ``top_resets::stream_reset_at_head_20_tail_24``, ``writes_right_after_control_reset``, ``tail_writes_across_stream_reset``
-   * - short ``s_rstn`` and ``wb_rstn`` pulses; ``s_rstn`` at 16 phases; ``aresetn`` at its minimum width at 8 phases (R21, R26, R28)
+   * - short ``s_rstn`` and ``wb_rstn`` pulses; ``s_rstn`` at 16 phases; ``aresetn`` of four ``wb_clk`` cycles at 8 phases (R21, R26, R28)
      - ``top_resets::short_stream_reset_pulse``, ``short_control_reset_pulse``, ``stream_reset_fall_at_16_phases``, ``block_reset_min_width_at_8_phases``
-   * - ``aresetn`` below the input rule (known issue)
+   * - 0.5 ns ``aresetn`` across and between clock edges (R35, R39)
      - ``top_resets_runt::short_block_reset_pulse``
+   * - stray B while its write's AW is held back; with the data's B DECERR; four in a row (R32)
+     - ``top_glb::stray_b_while_aw_held``, ``stray_b_while_aw_held_data_decerr``, ``four_stray_bs_while_aw_held``
+   * - ring passing the top of the address space refused; ring ending at it works (R33)
+     - ``top_errors::ring_at_top_of_address_space``
+   * - runt and idle-closed uncommitted packet end with the status FIFO full, TREADY high (R34)
+     - ``unit_pkt::runt_end_with_status_fifo_full``
+   * - 40 ns ``aresetn`` with 20 MHz ``s_clk`` at 8 phases, a 10 MHz channel streaming, two pulses 100 ns apart (R35)
+     - ``top_resets::block_reset_40ns_slow_stream_clock_at_8_phases``, ``block_reset_with_10mhz_stream_clock``, ``two_block_resets_100ns_apart``
+   * - no error interrupt from ``aresetn`` at 40 offsets (R36)
+     - ``top_resets::no_error_interrupt_from_block_reset``
+   * - reads right after ``wb_rstn``: no reset values of core-side state (R37)
+     - ``top_reset::reads_right_after_control_reset``
+   * - drops while descriptors are posted count DROP_BEHIND, with none posted DROP_NODESC (R38)
+     - ``top_policy::drop_behind_counted_apart``
+   * - pipelined Wishbone: CYC held, a new STB every cycle, each ACK, ERR and read against
+       the model; W1C in every cycle meeting new events
+     - ``top_wb_pipe::back_to_back_register_traffic``, ``w1c_every_cycle_meets_completions``
+   * - IRQ_COUNT and IRQ_TIME changed mid-count
+     - ``top_irq::count_changed_mid_count``, ``time_changed_mid_count``
+   * - counter, time-stamp and HEAD wrap (testbench deposit just below the wrap)
+     - ``top_wrap::counters_wrap``, ``time_stamp_wrap``, ``head_wrap``
+   * - rings and buffers at the top of the address space, lengths near 2^32, RING_LOG2 15,
+       an all-ones DESC_RANGE descriptor; a 48 KiB packet
+     - ``top_addr::top_of_address_space_and_back``, ``packet_of_48_kib``
+   * - error B while PAUSED; soft reset from PAUSED; soft-reset request meeting ``s_rstn``;
+       idle close with TREADY low; last beat leaving a partial row; status FIFO full under
+       AW back-pressure; ``wb_rstn`` with every channel's records held behind AW
+     - ``top_corners::error_while_paused``, ``soft_reset_while_paused``, ``soft_reset_request_meets_stream_reset``, ``idle_close_while_tready_low``, ``last_beat_leaves_partial_row``, ``status_fifo_full``, ``records_held_by_aw_then_control_reset``
 
-Coverage, formal, mutant and synthesized-netlist runs have no make target yet.
+Every test's end check also fails on W beats left without an AW, or an AW left short
+of W beats.
 
+The target checks were each seen to fail on a deliberate test bug applied to a scratch
+copy of the RTL, never to the product (robot-min):
+
+==================================================== ================================== ========================
 Cover points
 ~~~~~~~~~~~~
 
@@ -677,15 +785,17 @@ cover point                         unit               event                    
 ``c_runt_end``                      fdm_ingress        runt ends                                   exists
 ``c_stall_hold``                    fdm_ingress        first beat held by the stall policy         exists
 ``c_flush_mid``                     fdm_ingress        flush while a claimed packet is open        exists
+``c_drop_behind``                   fdm_ingress        drop counted in DROP_BEHIND                 exists
 ``c_pub_capped``                    fdm_pktfifo        published pointer held at the oldest end    exists
 ``c_rows_full``                     fdm_pktfifo        ``pk_ready`` low for row space              exists
 ``c_residue_row``                   fdm_pktfifo        last beat leaves a partial row to write     exists
-``c_status_full``                   fdm_pktfifo        last beat waits for a status entry          exists
+``c_status_full``                   fdm_pktfifo        committed last beat waits for a status slot exists
+``c_runt_status_full``              fdm_pktfifo        runt ends while the status FIFO is full     exists
 ``c_page_split``                    fdm_burst_size     ``n`` set by the page limit                 exists
 ``c_one_beat_masks``                fdm_burst_size     first and last mask on one beat             exists
 ``c_buf_end_clamp``                 fdm_burst_size     last burst set by the buffer, not packet    exists
 ``c_halt_discard``                  fdm_burst_size     row freed or status popped while HALTED     exists
-``c_reserve_holds_data``            fdm_burst          data request refused, record granted        exists
+``c_full_rec_granted``              fdm_burst          data refused at full count, record granted  exists
 ``c_slots_all_used``                fdm_burst          ``used = WrSlots``                          exists
 ``c_hand_data_waits``               fdm_burst          B hands its slot while data waits for one   exists
 ``c_release_many``                  fdm_cpl            several handed slots released in one cycle  exists
@@ -698,17 +808,292 @@ cover point                         unit               event                    
 ``c_err_in_drain``                  fdm_chctl          cause recorded after the drain began        exists
 ``c_drain_from_*``                  fdm_chctl          DRAINING entered from each of four states   exists
 ``c_head_wrap``                     fdm_chctl          HEAD 0xFFFF -> 0                            exists
-``c_rec_drop``                      fdm_cpl            record request dropped by ``rec_drop``      exists
+``c_rec_drop``                      fdm_cpl            record read dropped as it lands             exists
 ``c_all_rec_due``                   fdm_cpl            every channel has a record due (main)       exists
-``c_unexp_b``                       fdm_cpl            B with nothing outstanding                  exists
+``c_unexp_b``                       fdm_cpl            B with no write past AW and WLAST pending   exists
+``c_b_before_aw``                   fdm_cpl            stray B while a write waits for AW or WLAST exists
 ``c_w1c_meets_set``                 fdm_wb             clear and new event in one cycle            exists
 ``c_coal_count``, ``c_coal_time``   fdm_wb_irq         ``hit_count``; ``hit_time``                 exists
 ``c_ring_wr_locked``                fdm_wb_ch          ring register written while enabled         exists
+``c_ring_wrap_refused``             fdm_wb_ch          enable refused: ring passes the top         exists
 =================================== ================== =========================================== ======
 
-The covers are counted by Verilator with ``--coverage-user`` in a coverage run, which
-has no make target yet.
+The covers are counted by ``make cover`` (`Coverage`_).
 
+Coverage
+--------
+
+``make cover`` runs the unit and top-level suites again on Verilator coverage builds
+(``--coverage-line --coverage-toggle --coverage-expr --coverage-user``, in
+``build/cov_main``, ``build/cov_min`` and ``build/cov_unit``), one configuration after
+the other, merges each configuration's runs with ``verilator_coverage`` and reports
+with ``dv/cov_report.py``: one line per module, one summary line per configuration.
+Each ``rtl/`` point counts once per configuration (instances and parameterized copies
+of a module merge; testbench files are not counted); a toggle bit counts once it has
+moved both ways. Coverage runs start from zero initial state, so that no power-up value
+counts as a toggle or reaches an arm that only a random flop value can.
+
+=================== =========================== ==============================================
+measure             target, per configuration   excluded, with the reason
+=================== =========================== ==============================================
+lines, branches     100 % of the reachable      constant arms, assertion-only code
+toggle bits         at least 95 %               bits that cannot move in simulation
+expressions         reported                    --
+cover points        every one hit               those that cannot be reached, with the reason
+=================== =========================== ==============================================
+
+The exclusions are in ``dv/cov_exclude.txt``, one line each: configurations, kind,
+module, the source text (or signal bits, or cover name) it matches, and the reason. The
+report fails on a missed target, a missing coverage type, a line it cannot parse, an
+exclusion that matches nothing, or an excluded point that was hit (its reason is then
+wrong).
+
+item            as run
+=============== =========================================================================
+netlist         ``build/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v``: ORFS
+                synthesis of ``fdm_top_min`` with ``FDM_ASAP7_MACROS``, 55,489 cells,
+                11,315 flops, 2 ``fakeregfile_128x64``
+cell models     the platform's RVT Verilog models (AO, INVBUF, OA, SEQ, SIMPLE) and
+                ``empty.v``, read where ORFS installs them
+macro model     ``dv/gl/fakeregfile_128x64.v``, written from the macro's Liberty view:
+                write port and mask on ``wclk``, registered read on ``rclk``, read data
+                held while ``ren_in`` is low, no initial contents (unwritten rows read
+                X), X enable or address corrupts; the platform's own model is one-port
+timing          zero delay, functional; ``-gno-specify`` (no path delays or timing checks)
+start           every flop and macro row X (Icarus's default)
+X check         from the release of all resets, for 25 ``aclk`` cycles before the first
+                register access: AXI VALIDs and READYs, WLAST, TREADY, ACK, ERR, STALL
+                and ``irq`` are 0 or 1, else the test fails; X on a data output is logged
+traffic         both channels; DECERR on a data write of channel 0's packet 1: HALTED,
+                DATA_DECERR, ERR_INDEX 1; soft reset to DISABLED with the cause kept;
+                re-arm and both channels again; ``FdmEnv.check()`` against the model
+=============== =========================================================================
+
+Stream resets assert on ``s_clk`` (``fdm_rst_sync`` with SyncAssert), so TREADY is X until
+the second ``s_clk`` edge of a reset that starts from X. cocotbext-axi's models see a
+reset only from its next edge, so ``FdmEnv`` holds the stream sources and the AXI memory
+idle until the release.
+
+Result: pass; every control output known at and after the release, and no X on any
+AXI or Wishbone output in the window. 9.6 us simulated in 212 s, Icarus build 8 s,
+``make gl`` 3 min 41 s on one core (a machine shared with a layout run).
+
+Seen to fail: the reset taken off ``fdm_desc``'s ``ar_valid_q`` in a scratch copy of the
+RTL and resynthesized (the X check: ``m_axi_arvalid`` X at the release); WDATA bit 5
+tied to 0 in a copy of the netlist (``FdmEnv.check()``: 144 wrong bytes); a missing
+netlist, cell model or macro model (``make gl`` stops and names it).
+=======
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys (prove mode) on each ``dv/formal/*.sby``, with its
+harness ``*_fv.sv`` beside it and outputs in ``build/formal/``, and fails on any task
+that does not end in PASS (``FORMAL_SBY=dv/formal/fdm_hs_sync.sby`` runs one file).
+The RTL is read with ``SYNTHESIS`` defined; the harness holds the properties as
+immediate assertions, each with a concurrent SVA at the end of the RTL module (named in
+the table) that Verilator checks in every simulation. Where a harness property uses a
+reference model (shadow FIFO, tracked entry, reference coalescer), the RTL carries the
+invariants it rests on. Every harness starts in reset; times are wall clock per ``.sby``
+file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 47 15 10 15
+
+   * - block, tasks
+     - properties (RTL SVA)
+     - engine, depth
+     - result
+     - time
+   * - ``fdm_skid``
+     - shadow FIFO on free data: no beat lost, duplicated or reordered
+       (``a_beats_held``, ``a_order_*``); TREADY high exactly when a slot is free, a
+       function of state (``a_in_ready_flop``); output held while stalled
+       (``a_out_stable``); reset at any time
+     - smtbmc yices, k = 8
+     - PASS
+     - 1 s
+   * - ``fdm_fifo`` Depth 4, 3
+     - reference queue with free push, pop and clear: count, full, empty exact, head
+       data in order (``a_count_range``, ``a_ptr_range``, ``a_ptr_gap``)
+     - smtbmc yices, k = 8
+     - PASS
+     - 4 s
+   * - ``fdm_cdc_fifo`` ``no_flush``, ``flush_core_read``, ``flush_core_write``
+     - two free clocks (``multiclock on``): occupancy 0..Depth (``a_occupancy``); full
+       and empty never wrong the unsafe way on either side (``a_full_safe``,
+       ``a_valid_safe``, ``a_wr_empty_safe``); gray pointers one bit per source cycle
+       and equal to the binary pointer, only a clear jumps (``a_*_gray_step``,
+       ``a_*_gray_code``); a tracked entry stays queued and leaves in order with its
+       data; in the flush tasks, also across flushes requested by the read (status
+       FIFO) or the write side (token FIFO)
+     - abc pdr
+     - PASS
+     - 70 s
+   * - ``fdm_hs_sync`` ``no_reset``, ``dst_reset``, ``src_reset``
+     - two free clocks: at most one transfer in flight per toggle, none merged; while
+       the destination may capture, the bundle holds its launched value and the source
+       has neither launched again nor been reset. In ``dst_reset`` and ``src_reset``
+       that side's reset may assert at any time and only the capture property is
+       checked (a reset may drop or repeat the transfer it cuts)
+     - abc pdr
+     - PASS, **FAIL**, **FAIL**
+     - 3 s
+   * - ``fdm_burst_arb`` 2, 4 and 8 channels
+     - grant one-hot, only to a requester, only with ``en`` (``a_gnt_onehot``,
+       ``a_gnt_req``, ``a_gnt_en``); a turn lasts WEIGHT grants and passes to the next
+       channel while all request (``a_turn_weight``, ``a_turn_order``); bounded wait
+       (``a_wait_bound``), 2 and 4 channels only
+     - smtbmc bitwuzla, k = 6; 8: yices, k = 3
+     - PASS
+     - 22 s
+   * - ``fdm_wb_irq``
+     - reference coalescer from `Register map`_ (Interrupts): fires exactly on IRQ_COUNT
+       completions or IRQ_TIME ticks of the oldest, either restarts both, a rebase
+       drops the pending count (``a_count_fire``, ``a_time_fire``,
+       ``a_fire_has_cause``, ``a_fire_restarts``, ``a_wait_only_pending``)
+     - smtbmc yices, k = 6
+     - PASS
+     - 1 s
+   * - ``fdm_ingress_mon``
+     - every PROTO case of `Ingress flags`_ flagged on the next beat or on the idle
+       close, and nothing else (``a_proto_on_change``, ``a_proto_carried``,
+       ``a_proto_cause``); KEEP exactly on an empty non-final beat or a hole
+       (``a_keep_exact``)
+     - smtbmc yices, k = 6
+     - PASS
+     - 1 s
+
+``make formal`` took 104 s on two cores (``taskset -c 0,1``, ``FORMAL_JOBS=2``); the
+CDC FIFO's three tasks take most of it.
+
+Scope and assumptions:
+
+* ``fdm_cdc_fifo``: each side leaves reset on its own and is not reset again. The
+  flush tasks drive the clears as ``fdm_pktfifo`` does: the stream side clears on the
+  synchronized request, the core side once that is acknowledged, and the request falls
+  only after the core's clear, held two cycles, saw the stream pointer at zero. A new
+  request waits for the acknowledge to fall (four-phase); without that, a request
+  raised right after a flush clears the core side at once and can take a stale zero
+  for done.
+* ``fdm_burst_arb``: weights are constant and the watched channel keeps its request
+  until granted. Its wait, in enabled cycles without a grant, is bounded by
+
+  ``wait <= sum of the other channels' weights (0 counts as 1) + N - 2``
+
+  (each other channel's turn once, plus fill grants ahead of it while turn owners
+  refill); robot-main's worst case is 7 x 15 + 6 = 111. The 8-channel bound did not
+  finish in 400 s and is not proved.
+* ``fdm_ingress_mon``: an idle close comes only while TVALID is low, as
+  ``fdm_ingress`` drives it.
+
+``fdm_hs_sync`` under resets fails on ``a_capture_stable``. ``dst_reset``: the
+destination captures and its ack is on the way back when it resets; after the reset
+it sees the still-high request, and while that capture is pending the returning ack
+lets the source launch the next bundle, so the capture samples a changing bundle.
+``src_reset``: the source resets right after a launch; the request pulse still reaches
+the destination while ``src_hold_q`` is being reset to RstVal. The concurrent SVA of
+these properties is not in ``fdm_hs_sync.sv`` yet.
+
+Each proof was seen to fail on a deliberate bug in a scratch copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - block
+     - bug
+     - caught by (result)
+   * - ``fdm_skid``
+     - skid slot never filled (hold dropped)
+     - ``a_ready_held`` (FAIL)
+   * - ``fdm_skid``
+     - TREADY also high when ``out_ready`` is
+     - ``a_ready_held`` (FAIL)
+   * - ``fdm_skid``
+     - output register loads while stalled
+     - ``a_head_data``, ``a_stall_hold`` (FAIL)
+   * - ``fdm_skid``
+     - skid slot loads a beat that was not accepted
+     - ``a_skid_data`` (FAIL)
+   * - ``fdm_fifo``
+     - read pointer moves on a pop when empty
+     - ``a_ptr_gap`` (FAIL, both depths)
+   * - ``fdm_fifo``
+     - push accepted when full
+     - ``a_count``, ``a_full``, ``a_head`` (FAIL, both depths)
+   * - ``fdm_fifo``
+     - pointer wraps at the power of two, not at Depth
+     - ``a_ptr_range``, ``a_ptr_gap`` (FAIL at Depth 3; PASS at 4, where it is equivalent)
+   * - ``fdm_cdc_fifo``
+     - write pointer crosses in binary
+     - ``a_wr_gray_step``, ``a_wr_gray_code`` (FAIL)
+   * - ``fdm_cdc_fifo``
+     - a read gray bit flipped
+     - ``a_rd_gray_code``, ``a_valid_safe`` (FAIL)
+   * - ``fdm_cdc_fifo``
+     - full compared as for binary pointers
+     - ``a_full_safe`` (FAIL)
+   * - ``fdm_cdc_fifo``
+     - write to the next slot; read from the next slot
+     - tracked entry held; tracked entry data (FAIL)
+   * - ``fdm_cdc_fifo``
+     - a clear leaves the write gray pointer
+     - ``a_wr_gray_code`` (FAIL, both flush tasks)
+   * - ``fdm_cdc_fifo``
+     - read side reports its own pointer as the peer's zero
+     - ``a_occupancy``, ``a_full_safe`` (FAIL, ``flush_core_read``)
+   * - ``fdm_hs_sync``
+     - source launches without waiting for the ack
+     - ``a_one_per_toggle`` (FAIL, ``no_reset``)
+   * - ``fdm_hs_sync``
+     - destination captures on the request level
+     - ``a_one_per_toggle`` (FAIL, ``no_reset``)
+   * - ``fdm_hs_sync``
+     - bundle register follows the source every cycle
+     - ``a_capture_stable`` (FAIL, ``no_reset``)
+   * - ``fdm_burst_arb``
+     - owner granted when it does not request
+     - ``a_gnt_req`` (FAIL)
+   * - ``fdm_burst_arb``
+     - turn one grant short; one grant long
+     - ``a_turn_weight``; ``a_done_range`` (FAIL)
+   * - ``fdm_burst_arb``
+     - fill rotation stuck
+     - wait budget invariant (FAIL, 4 channels)
+   * - ``fdm_wb_irq``
+     - count compared before this cycle's completions; timer one tick late; timer not
+       restarted by an interrupt
+     - ``a_fire_exact``; ``a_fire_exact``; reference timer match (FAIL)
+   * - ``fdm_ingress_mon``
+     - empty final beat flagged KEEP; top lane left out of the hole check
+     - ``a_keep_exact`` (FAIL)
+   * - ``fdm_ingress_mon``
+     - TLAST change while stalled not flagged; a close leaves PROTO pending
+     - ``a_proto_exact``; pending PROTO match (FAIL)
+
+The new concurrent SVA were seen to fire in Verilator on scratch copies, robot-min:
+``a_order_in_skid`` (skid slot not loaded, ``unit_pkt``), ``a_full_safe`` (binary full
+compare, ``unit_pkt``), ``a_keep_exact`` (empty final beat flagged, ``unit_pkt``),
+``a_ptr_gap`` (flop FIFO write pointer stepping two, ``top_single``), ``a_turn_weight``
+(turn one grant short, ``top_arb``), ``a_fire_restarts`` (timer not restarted,
+``top_irq``); the ``fdm_ram_1r1w`` checks by ``a_read_during_write`` (packet FIFO read
+address one row ahead, ``unit_pkt``).
+
+Not caught: the read side's valid from the unsynchronized write pointer (the proof
+models no metastability; that is a CDC structure check), and a weight-1 turn left with
+the requester that took it over from an idle owner, which then gets two grants (turn
+lengths are checked only while every channel requests, and the wait bound still holds).
+
+Gate level
+----------
+
+``make gl`` (outside CI) runs ``dv/tests/gl_smoke.py`` on robot-min's synthesized netlist
+in Icarus Verilog, behind ``dv/gl/fdm_gl_tb.sv`` (``fdm_tb``'s flat ports; Icarus does not
+take ``fdm_pkg``'s named assignment patterns). The netlist is remade by
+``make -f syn/synth.mk netlist-min`` when it is missing or older than the RTL.
+
+=============== ==================================================================
 Departures from the architecture plan
 -------------------------------------
 
@@ -733,8 +1118,9 @@ Departures from the architecture plan
        one handed to its record), so WrSlots would do; the store keeps twice that until
        the bound after a halt is proved, and asserts it (``a_pkt_no_overflow``). The
        plan lists no RAM here.
-   * - A two-entry record request queue in ``fdm_cpl`` and a record data queue in
-       ``fdm_burst_w`` as deep as the write slots.
+   * - One record request register in ``fdm_cpl`` after the packet-info read, taken by
+       ``fdm_burst`` in the cycle it is offered (``a_rec_taken``), and a record data
+       queue in ``fdm_burst_w`` as deep as the write slots.
      - With a shallower data queue, records waited behind data bursts' W under full
        load (68 cycles measured); now one record leaves per cycle and the full-load
        maximum is measured by ``top_bench::throughput``.

@@ -1,5 +1,6 @@
 """Top-level cocotb environment for fdm_tb: clocks, resets, register bus, rings, streams,
 memory, bus event log and the end-of-test check against the transaction model."""
+import bisect
 import logging
 import os
 import random
@@ -15,7 +16,7 @@ import fdm_cfg
 from fdm_cfg import CFGS, CTRL_ENABLE, CTRL_STALL, CTRL_WEIGHT_LSB, ch_reg
 from fdm_badsrc import BadStreamSource
 from fdm_mem import FdmMemory
-from fdm_model import FdmModel
+from fdm_model import FdmModel, counter_matches
 from fdm_monitor import StreamMonitor
 
 ACLK_NS = 2.0
@@ -31,6 +32,7 @@ RING_STRIDE = 0x0001_0000
 BUF_REGION = 0x0010_0000      # packet buffers, bump-allocated with guard bands
 GUARD_BYTES = 64
 GUARD_VALUE = 0xA5
+FAR_BYTES = 0x10_0000         # expected bytes this far past the buffers are checked run by run
 
 
 def cfg_from_env():
@@ -105,10 +107,11 @@ class BusLog:
                                   int(dut.m_axi_bresp.value)))
 
     def max_in_flight(self):
-        """Writes the master has started (AWVALID up) and not yet seen B for."""
+        """Writes the master has started (AWVALID up) and not yet seen B for; a B retires
+        its write before an AW of the same cycle counts."""
         events = [(c, 1) for c, *_ in self.aw_rise] + [(c, -1) for c, *_ in self.b_hs]
         level = peak = 0
-        for _, step in sorted(events, key=lambda e: (e[0], -e[1])):
+        for _, step in sorted(events):
             level += step
             peak = max(peak, level)
         return peak
@@ -126,9 +129,18 @@ class BusLog:
         return len(self.w_hs) / span, gaps, span, bursts
 
     def record_latencies(self, env):
-        """Per completion record: aclk cycles from the packet's last data B to the record's
-        AWVALID. Bursts of one ID return B in AW order; packets are told apart by buffer."""
-        latencies = []
+        """Per matched completion record: aclk cycles from its packet's last data B to the
+        record's AWVALID."""
+        return [lat for _, _, lat in self.record_match(env)[0]]
+
+    def record_match(self, env):
+        """Match every record AW to its packet: ([(ch, ring index, latency)], [problems]).
+        Bursts of one ID return B in AW order; packets are told apart by buffer, records by
+        ring slot and how often the slot was written. A record with no data write of its
+        packet before it, or whose last data write has no B, is a problem, and so is a data
+        AW in no posted buffer of its channel."""
+        matched, problems = [], []
+        beat = env.cfg.beat_bytes
         b_by_id = {}
         for cycle, bid, _ in self.b_hs:
             b_by_id.setdefault(bid, []).append(cycle)
@@ -143,6 +155,8 @@ class BusLog:
                 continue
             rec_lo, rec_hi = env.record_region(ch)
             size = 1 << env.ring_log2[ch]
+            order = sorted(range(len(buffers)), key=lambda k: buffers[k][0])
+            starts = [buffers[k][0] - buffers[k][0] % beat for k in order]
             aws = aw_by_id.get(ch, [])
             bs = b_by_id.get(ch, [])
             last_data = {}     # ring index -> position of its last data AW
@@ -155,19 +169,40 @@ class BusLog:
                     seen[slot] = seen.get(slot, 0) + 1
                     rec_pos[index] = pos
                     continue
-                for index, (lo, length) in enumerate(buffers):
-                    if lo - 16 <= addr < lo + length:
-                        last_data[index] = pos
-                        break
-            for index, pos in rec_pos.items():
+                k = bisect.bisect_right(starts, addr) - 1
+                if k < 0 or addr >= buffers[order[k]][0] + buffers[order[k]][1]:
+                    problems.append(f"ch{ch} data AW 0x{addr:x} in no posted buffer")
+                    continue
+                last_data[order[k]] = pos
+            for index, pos in sorted(rec_pos.items()):
                 data_pos = last_data.get(index)
-                if data_pos is None or data_pos >= len(bs) or pos >= len(aws):
+                if data_pos is None or data_pos > pos:
+                    problems.append(f"ch{ch} record {index}: no data write of its packet before it")
+                    continue
+                if data_pos >= len(bs):
+                    problems.append(f"ch{ch} record {index}: its packet's last data write has no B")
                     continue
                 addr = aws[pos][1]
                 rises = [c for c in rise_of.get((ch, addr), []) if c <= aws[pos][0]]
                 rise = rises[-1] if rises else aws[pos][0]
-                latencies.append(rise - bs[data_pos])
-        return latencies
+                matched.append((ch, index, rise - bs[data_pos]))
+        return matched, problems
+
+    def record_errors(self, env, lo, hi):
+        """Problems of record_match, records outside [lo, hi] cycles, and model records
+        with no record write on the bus; returns (latencies, errors)."""
+        matched, errors = self.record_match(env)
+        for ch, index, lat in matched:
+            if not lo <= lat <= hi:
+                errors.append(f"ch{ch} record {index}: AWVALID {lat} cycles after its "
+                              f"packet's last data B, allowed {lo}..{hi}")
+        on_bus = {(ch, index) for ch, index, _ in matched}
+        for ch in env.ring_base:
+            for rec in env.model.records(ch):
+                if (ch, rec["index"]) not in on_bus:
+                    errors.append(f"ch{ch} record {rec['index']}: the model expects it, "
+                                  f"no matched record write on the bus")
+        return [lat for _, _, lat in matched], errors
 
 
 class JitterClock:
@@ -219,6 +254,8 @@ class FdmEnv:
         self.guards = []       # (lo, hi) guard bands, filled with GUARD_VALUE
         self.buffers = {ch: [] for ch in range(self.cfg.num_ch)}
         self._next_buf = BUF_REGION
+        self.addr_base = 0     # rings and buffers go at addr_base + the regions above
+        self._regions = {}     # addr_base -> end of its buffers, for bases left behind
         self.packets_seen = {ch: 0 for ch in range(self.cfg.num_ch)}
 
     # ---------------------------------------------------------------- start-up
@@ -259,6 +296,7 @@ class FdmEnv:
         cocotb.log.info("cfg=%s s_clk=%s", self.cfg.name, self.s_clk)
 
         self.mem = FdmMemory(dut, self.cfg, dut.aclk, dut.aresetn, self.seed)
+        self.mem.hold_reset(True)   # until the release below
         args = self.mem_args
         self.mem.set_latency(b=args.get("b_latency"), r=args.get("r_latency"))
         self.mem.set_backpressure(aw=args.get("aw_stall", 0.0), w=args.get("w_stall", 0.0),
@@ -273,6 +311,9 @@ class FdmEnv:
             else:
                 bus = AxiStreamBus.from_prefix(dut, f"s{ch}_axis")
                 self.sources[ch] = AxiStreamSource(bus, clk, rst, reset_active_level=False)
+                # it sees s_rstn only from its next edge: idle until the release, as TREADY
+                # may be X while the synchronously asserted reset takes effect
+                self.sources[ch].assert_reset(True)
                 self.sources[ch].log.setLevel(logging.WARNING)   # one INFO line per frame otherwise
             self.monitors[ch] = StreamMonitor(
                 dut, ch, clk, self._on_packet,
@@ -284,8 +325,11 @@ class FdmEnv:
         await Timer(int(self.slowest_ns() * 6), unit="ns")
         dut.aresetn.value = 1
         dut.wb_rstn.value = 1
+        self.mem.hold_reset(False)
         for ch in range(self.cfg.num_ch):
             getattr(dut, f"s{ch}_rstn").value = 1
+            if isinstance(self.sources[ch], AxiStreamSource):
+                self.sources[ch].assert_reset(False)
         await Timer(int(self.slowest_ns() * 6), unit="ns")
         # Software waits for CTRL.soft_reset = 0 after a reset before TAIL and enable.
         for ch in range(self.cfg.num_ch):
@@ -350,7 +394,7 @@ class FdmEnv:
         return err
 
     async def check_counters(self, ch, where, timeout_ns=5000, poll_ns=400):
-        """All six counters over Wishbone against the model, which must know them exactly;
+        """All seven counters over Wishbone against the model, which must know them exactly;
         they cross from the stream domain through a resampling synchronizer, so give them
         a moment to arrive."""
         bounds = self.model.counter_bounds(ch)
@@ -358,7 +402,7 @@ class FdmEnv:
         while True:
             got = {name: await self.ch_read(ch, "CNT_" + name) for name in bounds}
             bad = {name: (got[name], lo, hi) for name, (lo, hi) in bounds.items()
-                   if not lo <= got[name] <= hi}
+                   if not counter_matches(got[name], lo, hi)}
             if not bad:
                 break
             assert waited < timeout_ns, f"{where}: ch{ch} counters (read, model lo, hi): {bad}"
@@ -395,6 +439,13 @@ class FdmEnv:
 
     # ------------------------------------------------------------------ memory
 
+    def set_addr_base(self, base):
+        """Rings and buffers set up from now on go at base + the usual regions. The RAM
+        aliases modulo its size, so bases must keep the regions apart in it."""
+        self._regions[self.addr_base] = self._next_buf
+        self.addr_base = base
+        self._next_buf = self._regions.pop(base, base + BUF_REGION)
+
     def backdoor_write(self, addr, data):
         self.mem.write(addr, bytes(data))
         for k, b in enumerate(data):
@@ -408,7 +459,7 @@ class FdmEnv:
         else:
             start = at
         lo, hi = start - GUARD_BYTES, start + length + GUARD_BYTES
-        assert lo >= BUF_REGION - GUARD_BYTES, "buffer below the buffer region"
+        assert lo >= self.addr_base + BUF_REGION - GUARD_BYTES, "buffer below the buffer region"
         self.backdoor_write(lo, bytes([GUARD_VALUE]) * GUARD_BYTES)
         self.backdoor_write(start + length, bytes([GUARD_VALUE]) * GUARD_BYTES)
         self.guards.append((lo, start))
@@ -421,7 +472,7 @@ class FdmEnv:
     async def setup_channel(self, ch, ring_log2=6, stall=True, weight=None, runt_min=None,
                             idle_gap=None, max_burst=None, enable=True):
         """Program ring and channel registers, then enable; TAIL stays 0."""
-        base = RING_REGION + RING_STRIDE * ch
+        base = self.addr_base + RING_REGION + RING_STRIDE * ch
         self.ring_base[ch] = base
         self.ring_log2[ch] = ring_log2
         await self.ch_write(ch, "RING_BASE_LO", base & 0xFFFF_FFFF)
@@ -531,7 +582,7 @@ class FdmEnv:
         cocotb.log.info("check passed: %s", {ch: self.model.head(ch) for ch in range(self.cfg.num_ch)})
 
     def _mem_errors(self):
-        errors = list(self.mem.violations)
+        errors = list(self.mem.violations) + self.mem.w_unmatched()
         if self.mem.outside:
             errors.append(f"{self.mem.outside} bytes written outside allowed ranges: "
                           f"{self.mem.outside_log[:5]}")
@@ -541,13 +592,31 @@ class FdmEnv:
         """Every byte in the rings and buffers span: the model's expected bytes, else what
         the testbench put there (guard bands, descriptors) or zero; unknown ranges skipped."""
         runs = self.model.expected_runs()
+        regions = dict(self._regions)
+        regions[self.addr_base] = self._next_buf
+        bases = sorted(regions)
+        for base, top in zip(bases, bases[1:] + [None]):   # a base's span ends at the next
+            mine = [(lo, d) for lo, d in runs if base <= lo and (top is None or lo < top)]
+            self._check_span(errors, base + RING_REGION, regions[base], mine)
+
+    def _check_span(self, errors, span_lo, next_buf, runs):
         unknown = self.model.unknown_ranges()
         allowed = self.model.allowed_ranges()
-        span_lo = RING_REGION
-        span_hi = max([self._next_buf] + [lo + len(d) for lo, d in runs]) + 0x1000
+        far_lo = next_buf + FAR_BYTES
+        far = [(lo, d) for lo, d in runs if lo >= far_lo]   # rings placed high up
+        runs = [(lo, d) for lo, d in runs if lo < far_lo]
+        span_hi = max([next_buf] + [lo + len(d) for lo, d in runs]) + 0x1000
         want = bytearray(span_hi - span_lo)
         for addr, b in self.backdoor.items():
-            want[addr - span_lo] = b
+            if span_lo <= addr < span_hi:
+                want[addr - span_lo] = b
+        for lo, data in far:
+            actual = self.mem.read(lo, len(data))
+            bad = [lo + k for k in range(len(data)) if data[k] != actual[k]]
+            if bad:
+                errors.append(f"{len(bad)} wrong bytes in [{lo:#x}, {lo + len(data):#x}), "
+                              f"first {bad[0]:#x}: {actual[bad[0] - lo]:#04x}, expected "
+                              f"{data[bad[0] - lo]:#04x}")
         for lo, data in runs:
             assert span_lo <= lo and lo + len(data) <= span_hi, f"expected bytes at {lo:#x}"
             want[lo - span_lo:lo - span_lo + len(data)] = data
@@ -564,6 +633,8 @@ class FdmEnv:
                               f"{want[addr - span_lo]:#04x} ({where} the allowed ranges)")
             errors.append(f"{len(bad)} wrong bytes in [{span_lo:#x}, {span_hi:#x})")
         for lo, hi in self.guards:
+            if not span_lo <= lo < span_hi:
+                continue
             data = actual[lo - span_lo:hi - span_lo]
             hit = [lo + k for k, b in enumerate(data) if b != GUARD_VALUE]
             if hit:
@@ -591,7 +662,7 @@ class FdmEnv:
                     errors.append(f"ch{ch} ERR_INDEX {err_index}, model {model.err_index(ch)}")
             for name, (lo, hi) in model.counter_bounds(ch).items():
                 got = await self.ch_read(ch, "CNT_" + name)
-                if not lo <= got <= hi:   # no test here wraps a counter
+                if not counter_matches(got, lo, hi):
                     errors.append(f"ch{ch} CNT_{name} {got}, model {lo}..{hi}")
 
     def _check_records(self, errors):

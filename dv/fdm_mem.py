@@ -161,7 +161,8 @@ class FdmMemory:
       ar_log  {cycle_valid, cycle, id, addr, len}
     Counters: max_in_flight (AW handshakes minus B handshakes), w_beats, w_stall (WVALID
     and not WREADY), w_bubble (no WVALID while an accepted AW still owes W beats).
-    violations: list of strings; outside: bytes written outside allowed ranges.
+    violations: list of strings; outside: bytes written outside allowed ranges;
+    w_unmatched(): W beats without an AW, AWs without all their W beats.
     faults: error responses and RLAST corruptions actually returned, by kind."""
 
     def __init__(self, dut, cfg, clock, reset, seed=0, size=16 << 20, prefix="m_axi"):
@@ -236,6 +237,14 @@ class FdmMemory:
                 channel.clear_pause_generator()
                 channel.pause = False
 
+    def hold_reset(self, held):
+        """Keep AxiRam's channels idle while held. AxiRam sees aresetn only from its next
+        edge, so one made during a reset would sample outputs that may still be X."""
+        wr, rd = self.ram.write_if, self.ram.read_if
+        for part in (wr, rd, wr.aw_channel, wr.w_channel, wr.b_channel, rd.ar_channel,
+                     rd.r_channel):
+            part.assert_reset(held)
+
     def _pauses(self, prob):
         rng = random.Random(self.rng.getrandbits(32))
         while True:
@@ -271,6 +280,21 @@ class FdmMemory:
         while True:
             await edge
             stage.tick(self.cycle)
+
+    def hold_awready(self):
+        """Hold AWREADY low from the next cycle until release_awready(); the random
+        back-pressure is suspended meanwhile."""
+        channel = self.ram.write_if.aw_channel
+        self._aw_pauses = channel._pause_generator
+        channel.clear_pause_generator()
+        channel.pause = True
+
+    def release_awready(self):
+        channel = self.ram.write_if.aw_channel
+        channel.pause = False
+        if getattr(self, "_aw_pauses", None) is not None:
+            channel.set_pause_generator(self._aw_pauses)
+        self._aw_pauses = None
 
     def stray_b(self, bid, resp="OKAY"):
         """Queue one B on bid that answers no AW; the caller picks an ID with nothing
@@ -382,9 +406,23 @@ class FdmMemory:
         self.violations.append(f"cycle {self.cycle}: {text}")
         cocotb.log.error("m_axi: %s", text)
 
+    def w_unmatched(self):
+        """Errors for W beats still waiting for an AW and AWs still owed W beats; call once
+        the master is idle (AxiRam would hand leftover beats to the next AW)."""
+        errors = []
+        if self._w_early:
+            errors.append(f"{len(self._w_early)} W beats never got an AW")
+        if self._w_owed:
+            aw, seen = self._w_owed[0]
+            errors.append(f"{len(self._w_owed)} AWs short of W beats, first AWID {aw['id']} "
+                          f"AWADDR 0x{aw['addr']:x}: {seen} of {aw['len'] + 1} beats")
+        return errors
+
     def check(self):
-        """Raise if any protocol violation or out-of-range byte was seen."""
+        """Raise if any protocol violation, out-of-range byte or unmatched W was seen."""
         assert not self.violations, "AXI violations:\n" + "\n".join(self.violations[:20])
+        unmatched = self.w_unmatched()
+        assert not unmatched, "; ".join(unmatched)
         assert self.outside == 0, f"{self.outside} bytes written outside allowed ranges: " \
             f"{self.outside_log[:10]}"
 
@@ -464,6 +502,11 @@ class FdmMemory:
                 continue
             was_reset = False
 
+            # a B retires its write before an AW in the same cycle counts: a true count
+            b_hs = _int(s["bvalid"].value) == 1 and _int(s["bready"].value) == 1
+            if b_hs:
+                self.in_flight -= 1
+
             aw_valid = _int(s["awvalid"].value) == 1
             if aw_valid:
                 aw = (_int(s["awid"].value), _int(s["awaddr"].value), _int(s["awlen"].value),
@@ -514,13 +557,12 @@ class FdmMemory:
                 if self._w_owed:
                     self.w_bubble += 1
 
-            if _int(s["bvalid"].value) == 1 and _int(s["bready"].value) == 1:
+            if b_hs:
                 bid = _int(s["bid"].value)
                 waiting = self._b_wait.get(bid)
                 index = waiting.pop(0) if waiting else None
                 self.b_log.append({"cycle": self.cycle, "id": bid,
                                    "resp": _int(s["bresp"].value), "aw": index})
-                self.in_flight -= 1
 
             if _int(s["arvalid"].value) == 1:
                 ar = (_int(s["arid"].value), _int(s["araddr"].value), _int(s["arlen"].value),

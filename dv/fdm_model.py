@@ -10,7 +10,7 @@ from fdm_irq_model import IrqModel
 IDX_MASK = 0xFFFF  # ring indices run modulo 2^16
 OWN_BIT = 1 << 31
 DONE_BIT = 1 << 30
-COUNTERS = ("PROTO", "KEEP", "TRUNC", "NO_TLAST", "DROP_NODESC", "DROP_RUNT")
+COUNTERS = ("PROTO", "KEEP", "TRUNC", "NO_TLAST", "DROP_NODESC", "DROP_RUNT", "DROP_BEHIND")
 PAGE = 4096
 
 
@@ -182,7 +182,9 @@ class FdmModel:
     packet() as the input monitor reports them, error_range() before the traffic it
     affects, resets when they are applied. The model assumes the block keeps up: a packet
     finds a descriptor whenever a valid one has been posted for it, and descriptors are
-    fetched after software wrote them (tests post descriptors, then wait, then send).
+    fetched after software wrote them (tests post descriptors, then wait, then send). A
+    drop policy drop with nothing posted, or not RUNNING, counts DROP_NODESC; a test that
+    lets the block fall behind reports its drops with drop_behind().
 
     Where the outcome depends on timing the test does not control, the model does not
     guess: counters become bounds (counter_bounds), records that may or may not have been
@@ -255,7 +257,9 @@ class FdmModel:
         """Software write of CH_REGS name. Returns (err, readback).
 
         ERR: ring registers unless DISABLED; CTRL with enable set, and TAIL, while a soft
-        reset is pending. An ERR write changes nothing. Writes to read-only registers are
+        reset is pending; CTRL with enable set while DISABLED when the ring passes the top
+        of the address space (base + 16 x 2^RING_LOG2 > 2^AddrBits). An ERR write changes
+        nothing. Writes to read-only registers are
         ignored without ERR (an assumption: the specification only names unmapped
         addresses). A CTRL write with soft reset set starts a soft reset that stays pending
         until reset_done(ch); enable in the same write is ignored.
@@ -270,6 +274,9 @@ class FdmModel:
         if name == "CTRL":
             if c.sr_pending and value & CTRL_ENABLE:
                 return True, self.reg_read(ch, name)
+            if (value & CTRL_ENABLE and not value & CTRL_SOFT_RESET and c.state == State.DISABLED
+                    and c.ring_base + 16 * (1 << c.ring_log2) > self.addr_top):
+                return True, self.reg_read(ch, name)   # the ring would wrap past the top
             c.stall = bool(value & CTRL_STALL)
             c.weight = min(max((value >> CTRL_WEIGHT_LSB) & 0xF, 1), 15)
             if value & CTRL_SOFT_RESET:
@@ -462,8 +469,8 @@ class FdmModel:
             # the packet open at a soft reset: discarded to its end, no record
             c.fragment_next = False
             self._count_flags(c, pkt, False)
-            c.cnt["DROP_NODESC"].add(False)
-            c.cnt["DROP_RUNT"].add(False)
+            for name in ("DROP_NODESC", "DROP_RUNT", "DROP_BEHIND"):
+                c.cnt[name].add(False)
             return
         if c.pending:
             c.pending.append(pkt)  # stall: it waits behind the one already waiting
@@ -475,6 +482,25 @@ class FdmModel:
                 c.cnt["DROP_NODESC"].add()
                 if self.flags_count_drops:
                     self._count_flags(c, pkt, True)
+
+    def drop_behind(self, ch, pkt, near_post=False):
+        """The block dropped pkt (drop policy) for want of a token while descriptors were
+        posted beyond the tokens it had handed to the ingress: the model's keeps-up
+        assumption does not hold, and the test has seen which packet it was. It counts
+        DROP_BEHIND; the descriptor waits for the next packet. near_post: the drop came
+        within a transfer of a TAIL write or a fetch, where the stream side may still
+        have seen none posted, so it counts DROP_BEHIND or DROP_NODESC."""
+        c = self.chans[ch]
+        assert c.state == State.RUNNING and not c.stall and not c.pending, \
+            f"ch{ch}: a drop behind needs a RUNNING channel under the drop policy"
+        assert c.claim < c.tail_seq(), f"ch{ch}: nothing posted, so no drop behind"
+        if near_post:
+            c.cnt["DROP_BEHIND"].add(False)
+            c.cnt["DROP_NODESC"].add(False)
+        else:
+            c.cnt["DROP_BEHIND"].add()
+        if self.flags_count_drops:
+            self._count_flags(c, pkt, True)
 
     @staticmethod
     def _count_flags(c, pkt, certain):
@@ -665,17 +691,19 @@ class FdmModel:
             self.reset_done(ch)
         self.irq.reset()
 
-    def block_reset(self):
+    def block_reset(self, pending=False):
         """aresetn: the core comes up with every channel DISABLED and HEAD, cause, ERR_INDEX
         and counters 0; the control domain clears only enable, TAIL and the soft-reset
         request and re-baselines the coalescer, as software sees it once CTRL.soft_reset
         reads 0 again. Writes in flight may or may not have landed. Packets open or waiting
         at the ingress are discarded and count nothing; the caller keeps the open one from
-        packet()."""
+        packet(). pending: the caller writes before CTRL.soft_reset reads 0 again, so the
+        soft reset stays pending (enable and TAIL writes get ERR) until reset_done(ch)."""
         for ch, c in enumerate(self.chans):
             self._soft_reset_start(ch)
             c.pending.clear()
             self.reset_done(ch)
+            c.sr_pending = pending
             c.cnt = {k: _Bounds() for k in COUNTERS}
             c.cause, c.err_index, c.alt_causes = Cause.NONE, 0, set()
             c.uncertain = set()  # the core's state is reset, so known again
@@ -746,7 +774,22 @@ class FdmModel:
         return {k: b.lo for k, b in self.chans[ch].cnt.items()}
 
     def counter_bounds(self, ch):
+        """{name: (lo, hi)}; the counters are 32-bit and wrap, so a read value v matches
+        when (v - lo) mod 2^32 <= hi - lo (counter_matches)."""
         return {k: (b.lo, b.hi) for k, b in self.chans[ch].cnt.items()}
+
+    def counter_deposit(self, ch, name, value):
+        """The testbench forced counter name to value (backdoor): count on from there."""
+        b = self.chans[ch].cnt[name]
+        b.lo = b.hi = value
+
+    def index_deposit(self, ch, index):
+        """The testbench forced the core's ring indices of a DISABLED, idle channel to
+        index (backdoor): HEAD and the next descriptor count on from there."""
+        c = self.chans[ch]
+        assert c.state == State.DISABLED and not c.inflight and not c.pending
+        c.head = c.head_floor = c.claim = index
+        c.descs = {}
 
     def uncertain(self, ch):
         """Names of expectations the model cannot give exactly: subset of
@@ -766,3 +809,7 @@ def merge_ranges(ranges):
         else:
             out.append((lo, hi))
     return out
+
+
+def counter_matches(value, lo, hi):
+    return (value - lo) % (1 << 32) <= hi - lo

@@ -2,6 +2,7 @@
 AXI4-Stream bus, framed as the specification's ingress frames them."""
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
 
 from fdm_model import RawPacket
 
@@ -48,6 +49,8 @@ class StreamMonitor:
         self.runt_min_getter = runt_min_getter
         self.packets = []  # every RawPacket reported, also kept when a callback is set
         self.beats = 0
+        self.stall_cycles = 0  # TVALID high, TREADY low: data a sensor would lose
+        self.first_stall = None  # sim time (ns) of the first such cycle
         self.in_reset = False
         self._clear()
         self._tasks = [cocotb.start_soon(self._run()), cocotb.start_soon(self._watch_reset())]
@@ -62,6 +65,7 @@ class StreamMonitor:
         self.gap = 0
         self.first_ts = 0
         self.runt_min = None
+        self.discard = False
 
     def stop(self):
         for task in self._tasks:
@@ -75,7 +79,19 @@ class StreamMonitor:
             await RisingEdge(self.rstn)
             self.in_reset = False
 
+    def discard_open(self):
+        """The open packet, if any, ends unreported (a block reset discards it to its end);
+        True if one was open."""
+        self.discard = self.open
+        return self.open
+
     def _close(self, no_tlast):
+        discard, self.discard = self.discard, False
+        if discard:
+            self.open = False
+            self.data = bytearray()
+            self.proto = self.keep = False
+            return
         pkt = RawPacket(bytes(self.data), self.proto, self.keep, no_tlast, self.first_ts,
                         self.runt_min)
         self.open = False
@@ -109,6 +125,9 @@ class StreamMonitor:
             if self.stalled and payload != self.stall_payload:
                 self.proto = True  # payload changed before the handshake
             if _int(self.tready.value) != 1:
+                self.stall_cycles += 1
+                if self.first_stall is None:
+                    self.first_stall = get_sim_time("ns")
                 self.stalled = True
                 self.stall_payload = payload
                 continue

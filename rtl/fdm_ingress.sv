@@ -21,6 +21,7 @@ module fdm_ingress
     // channel control snapshot
     input  logic                      run_i,
     input  logic                      stall_i,
+    input  logic                      posted_i,         // TAIL ahead of the tokens sent
     input  logic       [RuntBits-1:0] runt_min_i,
     input  logic       [ GapBits-1:0] idle_gap_i,
     input  logic                      flush_i,
@@ -63,57 +64,38 @@ module fdm_ingress
     logic [TsBits-1:0]        ts;           // ts_i at this beat's handshake
   } ing_entry_t;
 
-  // A hole in TKEEP: a zero byte lane with kept lanes on both sides.
-  function automatic logic keep_has_hole(logic [StreamBytes-1:0] keep);
-    logic seen_one;
-    logic seen_gap;
-    logic hole;
-    seen_one = 1'b0;
-    seen_gap = 1'b0;
-    hole     = 1'b0;
-    for (int j = 0; j < StreamBytes; j++) begin
-      if (keep[j]) begin
-        hole     = hole || seen_gap;
-        seen_one = 1'b1;
-      end else begin
-        seen_gap = seen_gap || seen_one;
-      end
-    end
-    return hole;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Raw-bus monitor, idle-gap close and byte packing (before the skid)
   // ---------------------------------------------------------------------------
-  logic                         tready;
-  logic                         raw_hs;
-  logic                         wait_q;  // TVALID high with TREADY low last cycle
-  logic       [           31:0] wait_data_q;
-  logic       [StreamBytes-1:0] wait_keep_q;
-  logic                         wait_last_q;
-  logic                         proto_now;
-  logic                         proto_pend_q;  // PROTO not yet attached to a beat
-  logic                         keep_err;
-  logic                         raw_open_q;  // a beat without TLAST was accepted
-  logic       [    GapBits-1:0] gap_q;  // IDLE_GAP latched at the first beat
-  logic       [    GapBits-1:0] idle_left_q;  // TVALID-low cycles left before the close
-  logic                         idle_fire;
-  logic                         close_pend_q;  // close decided, waiting for skid room
-  logic                         close_proto_q;
-  logic       [           31:0] pack_data;
-  logic       [     NbBits-1:0] pack_nbytes;
-  logic                         skid_in_valid;
-  ing_entry_t                   skid_in;
+  logic                     tready;
+  logic                     raw_hs;
+  logic                     proto;  // PROTO for the beat handed over or the close
+  logic                     keep_err;
+  logic                     raw_open_q;  // a beat without TLAST was accepted
+  logic       [GapBits-1:0] gap_q;  // IDLE_GAP latched at the first beat
+  logic       [GapBits-1:0] idle_left_q;  // TVALID-low cycles left before the close
+  logic                     idle_fire;
+  logic                     close_pend_q;  // close decided, waiting for skid room
+  logic                     close_proto_q;
+  logic       [       31:0] pack_data;
+  logic       [ NbBits-1:0] pack_nbytes;
+  logic                     skid_in_valid;
+  ing_entry_t               skid_in;
 
   assign raw_hs = s_axis_tvalid_i && tready;
 
-  assign proto_now = wait_q && (!s_axis_tvalid_i ||
-                                (s_axis_tdata_i != wait_data_q) ||
-                                (s_axis_tkeep_i != wait_keep_q) ||
-                                (s_axis_tlast_i != wait_last_q));
-
-  // Non-final beat: empty or with a hole. Final beat: a hole (empty just ends the packet).
-  assign keep_err = (!s_axis_tlast_i && (s_axis_tkeep_i == '0)) || keep_has_hole(s_axis_tkeep_i);
+  fdm_ingress_mon u_mon (
+      .clk_i     (s_clk_i),
+      .rst_ni    (s_frm_rst_ni),
+      .tdata_i   (s_axis_tdata_i),
+      .tkeep_i   (s_axis_tkeep_i),
+      .tlast_i   (s_axis_tlast_i),
+      .tvalid_i  (s_axis_tvalid_i),
+      .tready_i  (tready),
+      .close_i   (idle_fire),
+      .proto_o   (proto),
+      .keep_err_o(keep_err)
+  );
 
   // Only TVALID-low cycles of an open packet count; the check is off at IDLE_GAP = 0.
   assign idle_fire = raw_open_q && !s_axis_tvalid_i && (gap_q != '0) &&
@@ -135,14 +117,14 @@ module fdm_ingress
     skid_in.beat     = s_axis_tvalid_i;
     skid_in.first    = !raw_open_q;
     skid_in.last     = s_axis_tlast_i;
-    skid_in.proto    = proto_pend_q || proto_now;
+    skid_in.proto    = proto;
     skid_in.keep_err = keep_err;
     skid_in.nbytes   = pack_nbytes;
     skid_in.data     = pack_data;
     skid_in.ts       = ts_i;
     if (idle_fire) begin  // TVALID is low: the close goes alone
       skid_in.close       = 1'b1;
-      skid_in.close_proto = proto_pend_q || proto_now;
+      skid_in.close_proto = proto;
     end else if (close_pend_q) begin
       skid_in.close       = 1'b1;
       skid_in.close_proto = close_proto_q;
@@ -153,21 +135,12 @@ module fdm_ingress
 
   always_ff @(posedge s_clk_i or negedge s_frm_rst_ni) begin
     if (!s_frm_rst_ni) begin
-      wait_q        <= 1'b0;
-      proto_pend_q  <= 1'b0;
       raw_open_q    <= 1'b0;
       gap_q         <= '0;
       idle_left_q   <= '0;
       close_pend_q  <= 1'b0;
       close_proto_q <= 1'b0;
     end else begin
-      wait_q <= s_axis_tvalid_i && !tready;
-      // A handshake carries pending PROTO with its beat; a close takes it for its packet.
-      if (raw_hs || idle_fire) begin
-        proto_pend_q <= 1'b0;
-      end else if (proto_now) begin
-        proto_pend_q <= 1'b1;
-      end
       if (raw_hs) begin
         raw_open_q <= !s_axis_tlast_i;
       end else if (idle_fire) begin
@@ -183,18 +156,11 @@ module fdm_ingress
       end
       if (idle_fire && !tready) begin
         close_pend_q  <= 1'b1;
-        close_proto_q <= proto_pend_q || proto_now;
+        close_proto_q <= proto;
       end else if (tready) begin
         close_pend_q <= 1'b0;
       end
     end
-  end
-
-  // Compared only in the cycle after a wait, so no reset is needed.
-  always_ff @(posedge s_clk_i) begin
-    wait_data_q <= s_axis_tdata_i;
-    wait_keep_q <= s_axis_tkeep_i;
-    wait_last_q <= s_axis_tlast_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -227,6 +193,7 @@ module fdm_ingress
   // cost a cycle per packet and TREADY would fall on back-to-back packets.
   logic                      close_done_q;  // close part of a merged entry already sent
   logic                      acc_q;  // open packet holds a token
+  logic                      behind_q;  // open packet dropped with descriptors posted
   logic                      disc_q;  // open packet discarded (flush or block reset)
   logic                      commit_q;
   logic       [ LenBits-1:0] room_q;  // buffer bytes left
@@ -244,6 +211,7 @@ module fdm_ingress
   fdm_flags_t                op_flags;
   logic                      accept_now;
   logic                      acc;
+  logic                      behind;
   logic                      fwd;
   logic                      proceed;
   logic                      op_done;
@@ -278,6 +246,8 @@ module fdm_ingress
   // A first beat already offered keeps its decision; run_i may fall meanwhile.
   assign accept_now = (offer_q || run_i) && tok_valid_i && !flush_i;
   assign acc = op_first ? accept_now : acc_q;
+  // Running without a token while software has posted more: the core is behind.
+  assign behind = op_first ? (run_i && !tok_valid_i && posted_i) : behind_q;
   assign discarded = op_first ? flush_i : (disc_q || flush_i);
   assign fwd = acc && !discarded;
 
@@ -325,6 +295,7 @@ module fdm_ingress
     if (!s_frm_rst_ni) begin
       close_done_q <= 1'b0;
       acc_q        <= 1'b0;
+      behind_q     <= 1'b0;
       commit_q     <= 1'b0;
       room_q       <= '0;
       bytes_q      <= '0;
@@ -339,6 +310,7 @@ module fdm_ingress
       if (op_done) begin
         close_done_q <= op_close && head.beat;
         acc_q        <= acc;
+        behind_q     <= behind;
         commit_q     <= commit_now;
         room_q       <= room - LenBits'(take);
         bytes_q      <= bytes_next;
@@ -371,6 +343,7 @@ module fdm_ingress
   logic     ev_trunc_q;
   logic     ev_no_tlast_q;
   logic     ev_nodesc_q;
+  logic     ev_behind_q;
   logic     ev_runt_q;
   fdm_cnt_t cnt_q;
 
@@ -383,6 +356,7 @@ module fdm_ingress
       ev_trunc_q    <= 1'b0;
       ev_no_tlast_q <= 1'b0;
       ev_nodesc_q   <= 1'b0;
+      ev_behind_q   <= 1'b0;
       ev_runt_q     <= 1'b0;
       cnt_q         <= '0;
     end else begin
@@ -390,7 +364,8 @@ module fdm_ingress
       ev_keep_q     <= pkt_end && flags_now.keep;
       ev_trunc_q    <= pkt_end && flags_now.trunc;
       ev_no_tlast_q <= pkt_end && flags_now.no_tlast;
-      ev_nodesc_q   <= pkt_end && !acc;
+      ev_nodesc_q   <= pkt_end && !acc && !behind;
+      ev_behind_q   <= pkt_end && !acc && behind;
       ev_runt_q     <= pkt_end && acc && !commit_now;
       if (ev_proto_q) cnt_q.proto <= cnt_q.proto + 1'b1;
       if (ev_keep_q) cnt_q.keep <= cnt_q.keep + 1'b1;
@@ -398,6 +373,7 @@ module fdm_ingress
       if (ev_no_tlast_q) cnt_q.no_tlast <= cnt_q.no_tlast + 1'b1;
       if (ev_nodesc_q) cnt_q.drop_nodesc <= cnt_q.drop_nodesc + 1'b1;
       if (ev_runt_q) cnt_q.drop_runt <= cnt_q.drop_runt + 1'b1;
+      if (ev_behind_q) cnt_q.drop_behind <= cnt_q.drop_behind + 1'b1;
     end
   end
 
@@ -494,6 +470,11 @@ module fdm_ingress
   assert property (raw_open_q |-> idle_left_q <= gap_q);
   a_ev_exclusive :
   assert property (!(ev_nodesc_q && ev_runt_q));
+  // A drop counts in exactly one of DROP_NODESC and DROP_BEHIND, never with a runt.
+  a_drop_one_counter :
+  assert property (!(ev_behind_q && (ev_nodesc_q || ev_runt_q)));
+  a_behind_no_token :
+  assert property (head_valid && op_first && behind |-> !acc && run_i);
 
   c_merged_close :
   cover property (head_valid && head.close && head.beat && op_done);
@@ -503,6 +484,8 @@ module fdm_ingress
   cover property (pkt_end && acc && !commit_now);
   c_stall_hold :
   cover property (head_valid && op_first && !fwd && stall_i);
+  c_drop_behind :
+  cover property (ev_behind_q);
   c_flush_mid :
   cover property (flush_i && out_open_q && acc_q);
 `endif

@@ -35,6 +35,7 @@ module fdm_pktfifo
     input  logic                          tok_pop_i,
     output logic                          s_run_o,
     output logic                          s_stall_o,
+    output logic                          s_posted_o,
     output logic       [    RuntBits-1:0] s_runt_min_o,
     output logic       [     GapBits-1:0] s_idle_gap_o,
     output logic                          s_flush_o,
@@ -45,6 +46,7 @@ module fdm_pktfifo
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          ctl_run_i,
     input  logic                          ctl_stall_i,
+    input  logic                          ctl_posted_i,
     input  logic       [    RuntBits-1:0] ctl_runt_min_i,
     input  logic       [     GapBits-1:0] ctl_idle_gap_i,
     input  logic                          tok_push_i,
@@ -86,6 +88,7 @@ module fdm_pktfifo
   typedef struct packed {
     logic                run;
     logic                stall;
+    logic                posted;    // TAIL ahead of the tokens sent, in the core's view
     logic [RuntBits-1:0] runt_min;
     logic [GapBits-1:0]  idle_gap;
   } snap_t;
@@ -93,6 +96,7 @@ module fdm_pktfifo
   localparam snap_t SnapRst = '{
       run: 1'b0,
       stall: 1'b0,
+      posted: 1'b0,
       runt_min: RuntBits'(DefRuntMin),
       idle_gap: GapBits'(DefIdleGap)
   };
@@ -251,7 +255,9 @@ module fdm_pktfifo
   row_t                      beat_row;  // open row with this beat's bytes
   row_t                      next_row;  // what the open row holds after this beat
 
-  assign pk_ready_o = !s_hold && !pend_q && s_room && (!pk_last_i || !st_full);
+  // Only a committed packet's last beat pushes a status entry; a runt's (idle close
+  // included) never waits for one. pk_runt comes from the ingress' skid output flops.
+  assign pk_ready_o = !s_hold && !pend_q && s_room && (!pk_last_i || pk_runt_i || !st_full);
   assign pk_hs      = pk_valid_i && pk_ready_o;
   assign runt_end   = pk_hs && pk_last_i && pk_runt_i;
   assign pkt_end    = pk_hs && pk_last_i && !pk_runt_i;
@@ -432,6 +438,7 @@ module fdm_pktfifo
       .Width(Cfg.DataBits)
   ) u_ram (
       .wclk_i (s_clk_i),
+      .wrst_ni(s_blk_rst_ni),
       .we_i   (ram_we),
       .waddr_i(ram_wptr[RowBits-1:0]),
       .wdata_i(ram_wdata),
@@ -448,6 +455,7 @@ module fdm_pktfifo
     a_snap          = SnapRst;
     a_snap.run      = ctl_run_i;
     a_snap.stall    = ctl_stall_i;
+    a_snap.posted   = ctl_posted_i;
     a_snap.runt_min = ctl_runt_min_i;
     a_snap.idle_gap = ctl_idle_gap_i;
   end
@@ -471,6 +479,7 @@ module fdm_pktfifo
   // whatever the policy, as the rest of a cut packet would otherwise frame as a new one.
   assign s_run_o      = s_snap.run && !s_wait_flush_q;
   assign s_stall_o    = s_snap.stall && !s_wait_flush_q;
+  assign s_posted_o   = s_snap.posted;
   assign s_runt_min_o = s_snap.runt_min;
   assign s_idle_gap_o = s_snap.idle_gap;
 
@@ -589,6 +598,10 @@ module fdm_pktfifo
   default clocking @(posedge s_clk_i);
   endclocking
 
+  // First-edge rule: the crossing registers hold their reset values through the first
+  // edge after the block reset, so a reset landing again right after a release is unseen.
+  a_first_edge_quiet :
+  assert property (@(posedge s_clk_i) $rose(s_blk_rst_ni) |=> (s_pub_gray_q == '0) && !s_flush_q);
   a_pub_gray_step :
   assert property (disable iff (!s_blk_rst_ni) !s_flush_q |=> s_pub_one_step);
   a_pub_gray_code :
@@ -611,6 +624,10 @@ module fdm_pktfifo
   assert property (disable iff (!s_blk_rst_ni) runt_end |=> wr_ptr_q == commit_ptr_q);
   a_status_push :
   assert property (disable iff (!s_blk_rst_ni) st_push |-> !st_full);
+  // A runt's last beat waits only for what any beat waits for.
+  a_runt_no_status_wait :
+  assert property (disable iff (!s_blk_rst_ni)
+    pk_valid_i && pk_last_i && pk_runt_i && !s_hold && !pend_q && s_room |-> pk_ready_o);
   a_pend_alone :
   assert property (disable iff (!s_blk_rst_ni) pend_q |-> !pk_hs);
 
@@ -624,7 +641,9 @@ module fdm_pktfifo
   cover property (disable iff (!s_blk_rst_ni) pkt_end && residue);
   c_status_full :
   cover property (disable iff (!s_blk_rst_ni)
-    pk_valid_i && pk_last_i && st_full && !s_hold && !pend_q && s_room);
+    pk_valid_i && pk_last_i && !pk_runt_i && st_full && !s_hold && !pend_q && s_room);
+  c_runt_status_full :
+  cover property (disable iff (!s_blk_rst_ni) runt_end && st_full);
 
   // Ingress contract: a beat holds until taken; only a flush withdraws it.
   logic [              8*InBytes+6:0] pk_ctl_prev_q;

@@ -50,28 +50,93 @@ module fdm_top
   localparam int unsigned ChBits = (Cfg.NumCh > 1) ? $clog2(Cfg.NumCh) : 1;
   localparam int unsigned SlotBits = $clog2(Cfg.WrSlots + 1);
 
+  // The AXI types are parameters of their own: every width must agree with Cfg, and the
+  // ID must carry the channel number.
+  localparam aw_chan_t AwProbe = '0;
+  localparam w_chan_t WProbe = '0;
+  localparam b_chan_t BProbe = '0;
+  localparam ar_chan_t ArProbe = '0;
+  localparam r_chan_t RProbe = '0;
+  localparam int unsigned WStrbBits = $bits(WProbe.strb);
+  localparam int unsigned WDataBits = $bits(WProbe.data);
+  localparam int unsigned ReqBits = $bits(aw_chan_t) + $bits(w_chan_t) + $bits(ar_chan_t) + 5;
+  localparam int unsigned RspBits = $bits(b_chan_t) + $bits(r_chan_t) + 5;
+
+  if ($bits(AwProbe.id) != Cfg.IdBits || $bits(AwProbe.addr) != Cfg.AddrBits) begin : gen_aw_check
+    $error("fdm_top: AW ID or address width disagrees with Cfg");
+  end
+  if (WDataBits != Cfg.DataBits || WStrbBits != Cfg.DataBits / 8) begin : gen_w_check
+    $error("fdm_top: W data or strobe width disagrees with Cfg");
+  end
+  if ($bits(BProbe.id) != Cfg.IdBits) begin : gen_b_check
+    $error("fdm_top: B ID width disagrees with Cfg");
+  end
+  if ($bits(ArProbe.id) != Cfg.IdBits || $bits(ArProbe.addr) != Cfg.AddrBits) begin : gen_ar_check
+    $error("fdm_top: AR ID or address width disagrees with Cfg");
+  end
+  if ($bits(RProbe.id) != Cfg.IdBits || $bits(RProbe.data) != Cfg.DataBits) begin : gen_r_check
+    $error("fdm_top: R ID or data width disagrees with Cfg");
+  end
+  if ($bits(axi_req_t) != ReqBits || $bits(axi_rsp_t) != RspBits) begin : gen_bundle_check
+    $error("fdm_top: AXI request or response bundle is not built from the channel types");
+  end
+  if (Cfg.IdBits < ChBits) begin : gen_id_check
+    $error("fdm_top: AXI ID narrower than the channel number");
+  end
+
   // ---------------------------------------------------------------------------
-  // Resets: each domain resets only itself; other domains see it as a level.
+  // Resets. aresetn is a closed loop (fdm_rst_seq): every domain's block-reset group is
+  // seen in reset before the core leaves it. The other resets reach other domains as levels.
   // ---------------------------------------------------------------------------
-  logic             a_rst_n;  // core
-  logic             w_rst_n;  // control
+  logic             a_rst_n;  // core; request to the control domain's block-reset group
+  logic [NumCh-1:0] a_ch_rst_n;  // channel i: core FIFO half; request to stream i and counters
+  logic             w_rst_n;  // control: registers, irq, Wishbone responses
+  logic             w_port_rst_n;  // control: Wishbone port and irq (wb_rstn at once)
+  logic             w_blk_rst_n;  // control: snapshot ends (block reset)
+  logic [NumCh-1:0] w_cnt_rst_n;  // control: counter end of channel i (block reset)
   logic [NumCh-1:0] s_blk_rst_n;  // stream i: crossing ends and counters (block reset)
   logic [NumCh-1:0] s_frm_rst_n;  // stream i: monitor, skid, packer framing
   logic             wb_up;  // core view: control domain out of reset
   logic [NumCh-1:0] s_up;  // core view: stream i framing out of reset
-  logic             core_up;  // control view: core out of reset
+  logic [NumCh-1:0] ch_up;  // core view: stream i framing up and channel i out of reset
   logic [NumCh-1:0] s_up_wb;  // control view: s_rstn[i] high
 
-  fdm_rst_sync u_a_rst_sync (
-      .clk_i (aclk),
-      .rst_ni(aresetn),
-      .rst_no(a_rst_n)
+  fdm_rst_seq #(
+      .NumCh(NumCh)
+  ) u_rst_seq (
+      .clk_i       (aclk),
+      .rst_ni      (aresetn),
+      .s_blk_rst_ni(s_blk_rst_n),
+      .w_blk_rst_ni(w_blk_rst_n),
+      .core_rst_no (a_rst_n),
+      .ch_rst_no   (a_ch_rst_n)
   );
 
-  fdm_rst_sync u_w_rst_sync (
+  // The Wishbone port is initialized at the first edge after wb_rstn. The register file
+  // and the snapshot ends assert on a wb_clk edge: the snapshot ends sample the registers
+  // and the registers sample the snapshots (reset-domain crossing both ways).
+  fdm_rst_sync u_w_port_rst_sync (
       .clk_i (wb_clk),
       .rst_ni(wb_rstn),
+      .rst_no(w_port_rst_n)
+  );
+
+  fdm_rst_sync #(
+      .SyncAssert(1'b1)
+  ) u_w_rst_sync (
+      .clk_i (wb_clk),
+      .rst_ni(w_port_rst_n),
       .rst_no(w_rst_n)
+  );
+
+  // wb_rstn leaves the snapshot ends alone, so reads after it return the last delivered
+  // core and stream state rather than reset values.
+  fdm_rst_sync #(
+      .SyncAssert(1'b1)
+  ) u_w_blk_rst_sync (
+      .clk_i (wb_clk),
+      .rst_ni(a_rst_n),
+      .rst_no(w_blk_rst_n)
   );
 
   // Levels come from the source domain's synchronized reset, not the pin, so one
@@ -83,13 +148,6 @@ module fdm_top
       .up_o      (wb_up)
   );
 
-  fdm_rst_level u_core_up (
-      .clk_i     (wb_clk),
-      .rst_ni    (w_rst_n),
-      .src_rst_ni(a_rst_n),
-      .up_o      (core_up)
-  );
-
   for (genvar i = 0; i < NumCh; i++) begin : gen_s_rst
     // Both stream reset groups assert on an s_clk edge: the other group keeps running
     // and samples their flops (reset-domain crossing), and TREADY is one of them.
@@ -97,8 +155,17 @@ module fdm_top
         .SyncAssert(1'b1)
     ) u_blk_rst_sync (
         .clk_i (s_clk[i]),
-        .rst_ni(a_rst_n),
+        .rst_ni(a_ch_rst_n[i]),
         .rst_no(s_blk_rst_n[i])
+    );
+
+    // The counter end resets with its source, from the same request.
+    fdm_rst_sync #(
+        .SyncAssert(1'b1)
+    ) u_w_cnt_rst_sync (
+        .clk_i (wb_clk),
+        .rst_ni(a_ch_rst_n[i]),
+        .rst_no(w_cnt_rst_n[i])
     );
 
     fdm_rst_sync #(
@@ -116,6 +183,10 @@ module fdm_top
         .src_rst_ni(s_frm_rst_n[i]),
         .up_o      (s_up[i])
     );
+
+    // A channel whose stream clock did not run through the block reset is still in it:
+    // to the core that is a framing reset (soft reset, enable refused).
+    assign ch_up[i] = s_up[i] && a_ch_rst_n[i];
 
     // The control domain takes the pin, for the earliest view; a runt it alone sees
     // only holds writes until a fresh status snapshot.
@@ -156,6 +227,7 @@ module fdm_top
   logic         [   NumCh-1:0]                 tok_push;
   logic         [   NumCh-1:0][   LenBits-1:0] tok_push_len;
   logic         [   NumCh-1:0][   OffBits-1:0] tok_push_off;
+  logic         [   NumCh-1:0]                 posted;
 
   // Head descriptor, fdm_desc -> fdm_burst
   logic         [   NumCh-1:0]                 hd_valid;
@@ -208,6 +280,7 @@ module fdm_top
   logic                                        axi_aw_valid;
   w_chan_t                                     axi_w;
   logic                                        axi_w_valid;
+  logic         [  ChBits-1:0]                 axi_w_ch;
   logic                                        axi_b_ready;
   ar_chan_t                                    axi_ar;
   logic                                        axi_ar_valid;
@@ -240,6 +313,7 @@ module fdm_top
     // ingress <-> packet FIFO, stream domain
     logic                      s_run;
     logic                      s_stall;
+    logic                      s_posted;
     logic       [RuntBits-1:0] s_runt_min;
     logic       [ GapBits-1:0] s_idle_gap;
     logic                      s_flush;
@@ -274,6 +348,7 @@ module fdm_top
         .ts_i           (s_ts[i]),
         .run_i          (s_run),
         .stall_i        (s_stall),
+        .posted_i       (s_posted),
         .runt_min_i     (s_runt_min),
         .idle_gap_i     (s_idle_gap),
         .flush_i        (s_flush),
@@ -320,13 +395,15 @@ module fdm_top
         .tok_pop_i     (tok_pop),
         .s_run_o       (s_run),
         .s_stall_o     (s_stall),
+        .s_posted_o    (s_posted),
         .s_runt_min_o  (s_runt_min),
         .s_idle_gap_o  (s_idle_gap),
         .s_flush_o     (s_flush),
         .aclk_i        (aclk),
-        .a_rst_ni      (a_rst_n),
+        .a_rst_ni      (a_ch_rst_n[i]),
         .ctl_run_i     (ch_run[i]),
         .ctl_stall_i   (ctl[i].stall),
+        .ctl_posted_i  (posted[i]),
         .ctl_runt_min_i(ctl[i].runt_min),
         .ctl_idle_gap_i(ctl[i].idle_gap),
         .tok_push_i    (tok_push[i]),
@@ -374,6 +451,7 @@ module fdm_top
       .tok_push_o    (tok_push),
       .tok_len_o     (tok_push_len),
       .tok_off_o     (tok_push_off),
+      .posted_o      (posted),
       .hd_valid_o    (hd_valid),
       .hd_addr_o     (hd_addr),
       .hd_len_o      (hd_len),
@@ -400,6 +478,7 @@ module fdm_top
       .w_o           (axi_w),
       .w_valid_o     (axi_w_valid),
       .w_ready_i     (m_axi_rsp.w_ready),
+      .w_ch_o        (axi_w_ch),
       .ch_state_i    (ch_state),
       .ch_active_i   (ch_active),
       .ch_flush_i    (ch_flush),
@@ -448,6 +527,10 @@ module fdm_top
       .b_i           (m_axi_rsp.b),
       .b_valid_i     (m_axi_rsp.b_valid),
       .b_ready_o     (axi_b_ready),
+      .aw_done_i     (axi_aw_valid && m_axi_rsp.aw_ready),
+      .aw_id_i       (axi_aw.id),
+      .wlast_done_i  (axi_w_valid && m_axi_rsp.w_ready && axi_w.last),
+      .wlast_ch_i    (axi_w_ch),
       .tag_valid_i   (tag_valid),
       .tag_ch_i      (tag_ch),
       .tag_rec_i     (tag_rec),
@@ -466,7 +549,7 @@ module fdm_top
       .rec_data_o    (rec_data),
       .ctl_i         (ctl),
       .wb_up_i       (wb_up),
-      .s_up_i        (s_up),
+      .s_up_i        (ch_up),
       .poison_valid_i(poison_valid),
       .poison_idx_i  (poison_idx),
       .poison_cause_i(poison_cause),
@@ -492,6 +575,7 @@ module fdm_top
   ) u_wb (
       .wb_clk_i    (wb_clk),
       .wb_rst_ni   (w_rst_n),
+      .port_rst_ni (w_port_rst_n),
       .wb_cyc_i    (wb_cyc),
       .wb_stb_i    (wb_stb),
       .wb_we_i     (wb_we),
@@ -503,7 +587,8 @@ module fdm_top
       .wb_err_o    (wb_err),
       .wb_stall_o  (wb_stall),
       .irq_o       (irq),
-      .core_up_i   (core_up),
+      .blk_rst_ni  (w_blk_rst_n),
+      .cnt_rst_ni  (w_cnt_rst_n),
       .s_up_i      (s_up_wb),
       .aclk_i      (aclk),
       .a_rst_ni    (a_rst_n),

@@ -10,7 +10,8 @@ module fdm_wb_ch
     // Control domain
     input  logic                        wb_clk_i,
     input  logic                        wb_rst_ni,
-    input  logic                        core_up_i,     // 0 while the core is in reset
+    input  logic                        blk_rst_ni,    // block reset of the snapshot ends
+    input  logic                        cnt_rst_ni,    // block reset of the counter end
     input  logic                        s_up_i,        // 0 while the stream domain is in reset
     input  logic                        acc_i,         // accepted request to this page
     input  logic                        we_i,
@@ -46,7 +47,7 @@ module fdm_wb_ch
   localparam int unsigned CntAllBits = $bits(fdm_cnt_t);
   localparam int unsigned FreshCount = 2;  // status transfers until one sampled after a reset
   localparam int unsigned FreshBits = $clog2(FreshCount + 1);
-  localparam int unsigned CtlFreshCount = 3;  // control transfers, the same in the core
+  localparam int unsigned CtlFreshCount = 1;  // control transfers, the same in the core
   localparam int unsigned CtlFreshBits = $clog2(CtlFreshCount + 1);
 
   localparam fdm_ch_ctl_t CtlRst = '{
@@ -74,6 +75,7 @@ module fdm_wb_ch
   logic                           disabled_q;  // DISABLED as this domain tracks it: ring writable
   logic        [RingBaseBits-1:0] ring_base_q;
   logic        [    Log2Bits-1:0] ring_log2_q;
+  logic                           ring_wrap_q;  // base + 16 x 2^RING_LOG2 > 2^AddrBits
   logic        [     IdxBits-1:0] tail_q;
   logic        [    RuntBits-1:0] runt_min_q;
   logic        [     GapBits-1:0] idle_gap_q;
@@ -107,10 +109,19 @@ module fdm_wb_ch
   logic                           rebase;
   logic                           fresh;
   logic                           unreq_reset;  // a reset not requested here is not over
+  logic        [RingBaseBits-1:0] ring_base_next;
+  logic        [    Log2Bits-1:0] ring_log2_next;
+  logic        [RingBaseBits-1:0] ring_low_mask;
+  logic                           ring_wrap;
+  logic                           core_up;
+
+  // The snapshot ends take the block reset on a wb_clk edge, after the core and before it
+  // is released: as this domain sees it, the core is in reset while they are.
+  assign core_up        = blk_rst_ni;
 
   // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
   // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
-  assign rst_done       = sts_valid_q && (sts.rst_done != rst_seen_q);
+  assign rst_done       = core_up && sts_valid_q && (sts.rst_done != rst_seen_q);
 
   // CTRL.soft_reset reads 1 from the request until the cycle after the echo matches,
   // so enable and TAIL writes are refused until the echo's clears have been applied.
@@ -120,7 +131,7 @@ module fdm_wb_ch
   // override a write in the same cycle. s_rstn reaches this domain 2-3 cycles late
   // (s_up_i); a write accepted before that is ordered before the reset and undone by
   // it, like any write just before a reset.
-  assign fresh          = core_up_i && s_up_i && (fresh_q == FreshBits'(FreshCount));
+  assign fresh          = core_up && s_up_i && (fresh_q == FreshBits'(FreshCount));
   assign unreq_reset    = !fresh || (sts.state == StDraining) || rst_done;
   assign sr_differs     = (sr_req_q != sts.sr_echo);
   assign sr_pending     = sr_differs || sr_wait_q || unreq_reset;
@@ -159,6 +170,7 @@ module fdm_wb_ch
       ChCntNoTlast:    rdata_o = cnt.no_tlast;
       ChCntDropNodesc: rdata_o = cnt.drop_nodesc;
       ChCntDropRunt:   rdata_o = cnt.drop_runt;
+      ChCntDropBehind: rdata_o = cnt.drop_behind;
       default:         err_o = 1'b1;
     endcase
 
@@ -171,7 +183,8 @@ module fdm_wb_ch
         // Only a requested soft reset holds them: after the other resets the ring is
         // latched again at the next start, which needs an enable that waits anyway.
         ChRingBaseLo, ChRingBaseHi, ChRingLog2: err_o = !disabled_q || sr_differs || sr_wait_q;
-        ChCtrl: err_o = merged[CtrlEnableBit] && sr_pending;
+        // A ring past the top of the address space would wrap to address 0.
+        ChCtrl: err_o = merged[CtrlEnableBit] && (sr_pending || (disabled_q && ring_wrap_q));
         ChTail: err_o = sr_pending;
         default: ;
       endcase
@@ -179,9 +192,35 @@ module fdm_wb_ch
   end
 
   assign wr = acc_i && we_i && !err_o;
+
+  // Ring registers after this cycle's write, and whether that ring passes the top. In
+  // units of 16 bytes the ring ends past the top when base > 2^(AddrBits-4) - 2^RING_LOG2:
+  // base bits at and above RING_LOG2 all ones, bits below not all zero. No add; the flag
+  // is registered, so the CTRL write's ERR takes only a flop.
+  always_comb begin
+    ring_base_next = ring_base_q;
+    ring_log2_next = ring_log2_q;
+    if (wr) begin
+      unique case (off_i)
+        ChRingBaseLo:
+        ring_base_next = RingBaseBits'({ring_base_full[63:32], merged} >> RingAlignBits);
+        ChRingBaseHi:
+        ring_base_next = RingBaseBits'({merged, ring_base_full[31:0]} >> RingAlignBits);
+        ChRingLog2: begin
+          if (merged == '0) ring_log2_next = Log2Bits'(1);
+          else if (merged > 32'(MaxRingLog2)) ring_log2_next = Log2Bits'(MaxRingLog2);
+          else ring_log2_next = merged[Log2Bits-1:0];
+        end
+        default: ;
+      endcase
+    end
+    ring_low_mask = ~(RingBaseBits'('1) << ring_log2_next);
+    ring_wrap = (&(ring_base_next | ring_low_mask)) && ((ring_base_next & ring_low_mask) != '0);
+  end
+
   // A request while one is pending is the same request; toggling again would cancel it.
   assign sr_request = wr && (off_i == ChCtrl) && wdata_i[CtrlSrBit] && wmask_i[CtrlSrBit] &&
-      !sr_pending && core_up_i;
+      !sr_pending && core_up;
 
   // ---------------------------------------------------------------------------
   // Register updates; core reset and soft-reset echo override the write
@@ -197,6 +236,7 @@ module fdm_wb_ch
       disabled_q  <= 1'b1;
       ring_base_q <= '0;
       ring_log2_q <= CtlRst.ring_log2;
+      ring_wrap_q <= 1'b0;
       tail_q      <= CtlRst.tail;
       runt_min_q  <= CtlRst.runt_min;
       idle_gap_q  <= CtlRst.idle_gap;
@@ -206,6 +246,9 @@ module fdm_wb_ch
     end else begin
       sr_wait_q <= sr_differs;
       if (rst_done) rst_seen_q <= sts.rst_done;
+      ring_base_q <= ring_base_next;
+      ring_log2_q <= ring_log2_next;
+      ring_wrap_q <= ring_wrap;
 
       if (wr) begin
         unique case (off_i)
@@ -222,15 +265,6 @@ module fdm_wb_ch
               enable_q <= merged[CtrlEnableBit];
               if (merged[CtrlEnableBit]) disabled_q <= 1'b0;
             end
-          end
-          ChRingBaseLo:
-          ring_base_q <= RingBaseBits'({ring_base_full[63:32], merged} >> RingAlignBits);
-          ChRingBaseHi:
-          ring_base_q <= RingBaseBits'({merged, ring_base_full[31:0]} >> RingAlignBits);
-          ChRingLog2: begin
-            if (merged == '0) ring_log2_q <= Log2Bits'(1);
-            else if (merged > 32'(MaxRingLog2)) ring_log2_q <= Log2Bits'(MaxRingLog2);
-            else ring_log2_q <= merged[Log2Bits-1:0];
           end
           ChTail: tail_q <= merged[IdxBits-1:0];
           ChRuntMin: begin
@@ -259,7 +293,7 @@ module fdm_wb_ch
       end
 
       // Core in reset: it will come up DISABLED with HEAD = 0 and the echo at 0.
-      if (!core_up_i) begin
+      if (!core_up) begin
         enable_q   <= 1'b0;
         sr_req_q   <= 1'b0;
         rst_seen_q <= 1'b0;
@@ -272,14 +306,14 @@ module fdm_wb_ch
   // ---------------------------------------------------------------------------
   // Control snapshot to the core (resampled continuously, latest wins)
   // ---------------------------------------------------------------------------
-  // enable and the request are gated with core_up: a snapshot captured in the cycle
-  // after core_up falls, before the registers clear, must not carry the old values.
+  // The source end is in reset while core_up is low, so no snapshot is launched between
+  // the core's reset and the clears it causes here.
   always_comb begin
     ctl           = CtlRst;
     ctl.valid     = 1'b1;
-    ctl.enable    = enable_q && core_up_i;
+    ctl.enable    = enable_q;
     ctl.stall     = stall_q;
-    ctl.sr_req    = sr_req_q && core_up_i;
+    ctl.sr_req    = sr_req_q;
     ctl.weight    = weight_q;
     ctl.ring_base = ring_base_full;
     ctl.ring_log2 = ring_log2_q;
@@ -294,7 +328,7 @@ module fdm_wb_ch
       .RstVal(CtlRst)
   ) u_ctl_sync (
       .src_clk_i   (wb_clk_i),
-      .src_rst_ni  (wb_rst_ni),
+      .src_rst_ni  (blk_rst_ni),
       .src_data_i  (ctl),
       .dst_clk_i   (aclk_i),
       .dst_rst_ni  (a_rst_ni),
@@ -302,10 +336,9 @@ module fdm_wb_ch
       .dst_update_o(ctl_update)
   );
 
-  // After aresetn the first two transfers may predate the clears: the one held at the
-  // reset, and one captured on an acknowledge sent before the reset, at the first wb_clk
-  // edge after it, before core_up can fall. With aresetn held for its minimum width
-  // (longer than core_up takes to fall) the third was captured after the clears.
+  // The source end is reset with the block after the core, and the core leaves reset only
+  // once it has been seen in reset; its first launch after that follows the clears, so
+  // the first transfer after the core's reset is trusted.
   always_ff @(posedge aclk_i or negedge a_rst_ni) begin
     if (!a_rst_ni) begin
       ctl_loads_q <= '0;
@@ -333,7 +366,7 @@ module fdm_wb_ch
       .src_rst_ni  (a_rst_ni),
       .src_data_i  (sts_i),
       .dst_clk_i   (wb_clk_i),
-      .dst_rst_ni  (wb_rst_ni),
+      .dst_rst_ni  (blk_rst_ni),
       .dst_data_o  (sts),
       .dst_update_o(sts_update)
   );
@@ -343,7 +376,7 @@ module fdm_wb_ch
   always_ff @(posedge wb_clk_i or negedge wb_rst_ni) begin
     if (!wb_rst_ni) begin
       fresh_q <= '0;
-    end else if (!core_up_i || !s_up_i) begin
+    end else if (!core_up || !s_up_i) begin
       fresh_q <= '0;
     end else if (sts_update && (fresh_q != FreshBits'(FreshCount))) begin
       fresh_q <= fresh_q + 1'b1;
@@ -358,7 +391,7 @@ module fdm_wb_ch
       .src_rst_ni  (s_blk_rst_ni),
       .src_data_i  (cnt_i),
       .dst_clk_i   (wb_clk_i),
-      .dst_rst_ni  (wb_rst_ni),
+      .dst_rst_ni  (cnt_rst_ni),
       .dst_data_o  (cnt),
       /* verilator lint_off PINCONNECTEMPTY */  // values are read as levels
       .dst_update_o()
@@ -376,12 +409,12 @@ module fdm_wb_ch
       halt_seen_q <= 1'b0;
       err_irq_q   <= 1'b0;
     end else begin
-      if (!core_up_i) sts_valid_q <= 1'b0;
+      if (!core_up) sts_valid_q <= 1'b0;
       else if (sts_update) sts_valid_q <= 1'b1;
       // Every entry to HALTED flips halt_evt, so a halt shorter than one snapshot still
       // raises the error bit. The first snapshot after a reset only re-baselines.
       err_irq_q <= 1'b0;
-      if (!core_up_i) begin
+      if (!core_up) begin
         halt_seen_q <= 1'b0;
       end else if (sts_update && !sts_valid_q) begin
         halt_seen_q <= sts.halt_evt;
@@ -397,7 +430,7 @@ module fdm_wb_ch
   // Snapshots that are not yet fresh do not: HEAD moves only by completions or to 0
   // with DISABLED, so their differences are real completions (records that retire
   // while s_rstn drains the channel), and a rebase would drop them unsignalled.
-  assign rebase = !sts_valid_q || !core_up_i || sr_echo || rst_done || (sts.state == StDisabled);
+  assign rebase = !sts_valid_q || !core_up || sr_echo || rst_done || (sts.state == StDisabled);
 
   fdm_wb_irq u_irq (
       .clk_i      (wb_clk_i),
@@ -427,7 +460,7 @@ module fdm_wb_ch
     (ctl_o.max_beats != '0) && (32'(ctl_o.max_beats) <= MaxBeatsLim));
   // No second request toggle while one is outstanding.
   a_sr_one_toggle :
-  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) sr_pending && core_up_i |=> $stable(
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) sr_pending && core_up |=> $stable(
       sr_req_q
   ));
   a_sr_clears_enable :
@@ -440,7 +473,7 @@ module fdm_wb_ch
   ));
   a_core_down_clears :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
-    !core_up_i |=> !enable_q && !sr_req_q && (tail_q == '0) && disabled_q);
+    !core_up |=> !enable_q && !sr_req_q && (tail_q == '0) && disabled_q);
   // Enable and TAIL writes are refused while a soft reset is pending, and one that is
   // acknowledged is not undone by a clear in the same cycle.
   a_pending_refuses :
@@ -455,14 +488,37 @@ module fdm_wb_ch
   a_enable_write_kept :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     wr && (off_i == ChCtrl) && merged[CtrlEnableBit] && !sr_request |=> enable_q);
+  // Independent of the flag: the wide sum on the registers.
+  logic [Cfg.AddrBits:0] chk_ring_end;
+  logic                  chk_ring_wrap;
+  assign chk_ring_end = (Cfg.AddrBits + 1)'(ring_base_full[Cfg.AddrBits-1:0]) +
+      ((Cfg.AddrBits + 1)'(16) << ring_log2_q);
+  assign chk_ring_wrap = chk_ring_end > ((Cfg.AddrBits + 1)'(1) << Cfg.AddrBits);
+
+  a_ring_flag :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) ring_wrap_q == chk_ring_wrap);
+  a_ring_wrap_refused :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    acc_i && we_i && (off_i == ChCtrl) && merged[CtrlEnableBit] && disabled_q && chk_ring_wrap
+      |-> err_o);
+  // While the core is in reset the snapshot ends show reset values: nothing compares
+  // them with what was seen before.
+  a_core_down_rebases :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) !core_up |-> rebase && !rst_done);
+  a_core_down_no_err_irq :
+  assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) !core_up |=> !err_irq_q);
   a_fresh_max :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni) 32'(fresh_q) <= FreshCount);
   a_fresh_clear :
   assert property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
-    !core_up_i || !s_up_i |=> fresh_q == '0);
+    !core_up || !s_up_i |=> fresh_q == '0);
   a_ctl_fresh_max :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) 32'(ctl_loads_q) <= CtlFreshCount);
 
+  c_ring_wrap_refused :
+  cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
+    acc_i && we_i && (off_i == ChCtrl) && merged[CtrlEnableBit] && disabled_q &&
+      ring_wrap_q && !sr_pending);
   c_ring_wr_locked :
   cover property (@(posedge wb_clk_i) disable iff (!wb_rst_ni)
     acc_i && we_i && !disabled_q &&

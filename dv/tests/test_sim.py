@@ -1,10 +1,12 @@
 """Builds fdm_tb with Verilator once per configuration and runs each top-level cocotb module
 as one pytest item per (configuration, module). FDM_CFGS selects configurations."""
+import ast
 import fcntl
 import os
 import re
 import sys
 import uuid
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
@@ -42,8 +44,32 @@ def known_issues(prefix="top_"):
 
 KNOWN_ISSUES = known_issues()
 
+
+def known_issue_cases(prefix="top_"):
+    """Modules with `FDM_KNOWN_ISSUE_CASES = {"case": "why", "main:case": "why", ...}`:
+    failing cases kept in the suite and listed in the README (a "cfg:" key limits one to a
+    configuration). The module's item reports XFAIL when only those fail and fails when
+    any other case does."""
+    cases = {}
+    for path in sorted(TESTS.glob(f"{prefix}*.py")):
+        for node in ast.parse(path.read_text()).body:
+            if isinstance(node, ast.Assign) and \
+                    any(getattr(t, "id", None) == "FDM_KNOWN_ISSUE_CASES" for t in node.targets):
+                cases[path.stem] = ast.literal_eval(node.value)
+    return cases
+
+
+KNOWN_CASES = known_issue_cases()
+
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]
+
+# FDM_COVERAGE=1 (make cover): the same tests on coverage builds in build/cov_*; each
+# module's run leaves coverage.dat in its test folder for verilator_coverage to merge.
+COVERAGE = os.environ.get("FDM_COVERAGE") == "1"
+if COVERAGE:
+    BUILD_ARGS = BUILD_ARGS + ["--coverage-line", "--coverage-toggle", "--coverage-expr",
+                               "--coverage-user"]
 
 OPT_FAST = "-O1"  # model code: Verilator's -Os compiles it 3x slower and runs it slower
 BUILD_JOBS = len(os.sched_getaffinity(0))  # make -j; cocotb's own count ignores taskset
@@ -107,11 +133,15 @@ def file_list():
     return sources, includes
 
 
+def top_build_dir(cfg):
+    return ROOT / "build" / (f"cov_{cfg}" if COVERAGE else f"sim_{cfg}")
+
+
 def build(cfg):
     sources, includes = file_list()
     return build_model(
-        ROOT / "build" / f"sim_{cfg}",
-        sources=sources + [DV / "tb" / "fdm_tb.sv"],
+        top_build_dir(cfg),
+        sources=sources + [DV / "tb" / "fdm_tb.sv", DV / "tb" / "fdm_tb_backdoor.vlt"],
         includes=includes,
         hdl_toplevel="fdm_tb",
         defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},
@@ -130,21 +160,54 @@ def skip_unless_selected(cfg, module, modules):
         pytest.skip(f"{module} applies to robot-{'/'.join(modules[module])} only")
 
 
-def run_module(runner, cfg, module, top, build_dir):
-    """Run one cocotb module on a built testbench; a failing cocotb test fails the item."""
+def run_module(runner, cfg, module, top, build_dir, known=None, env=None, test_dir=None):
+    """Run one cocotb module on a built testbench; a failing cocotb test fails the item,
+    unless every failing one is a known-issue case of this configuration (XFAIL).
+    env: more variables for the simulation; test_dir: its folder (default per module)."""
     for path in (str(DV), str(TESTS)):
         if path not in sys.path:
             sys.path.insert(0, path)
+    test_dir = test_dir or build_dir / module
+    if not known:
+        run_cocotb(runner, cfg, module, top, build_dir, env, test_dir)
+        return
+    known = {key.split(":")[-1]: why for key, why in known.items()
+             if ":" not in key or key.split(":")[0] == cfg}
+    results = test_dir / "results.xml"
+    try:
+        run_cocotb(runner, cfg, module, top, build_dir, env, test_dir)
+    except SystemExit:
+        pass                    # the runner exits on any failure; the results say which
+    assert results.is_file(), f"{module}: no results file, the simulation did not run"
+    root = ET.parse(results).getroot()
+    failed = {case.get("name").split("/")[0] for case in root.iter("testcase")
+              if case.find("failure") is not None or case.find("error") is not None}
+    unexpected = sorted(failed - set(known))
+    assert not unexpected, f"{module}: failed {unexpected}"
+    if failed:
+        pytest.xfail("; ".join(f"{case}: {known[case]}" for case in sorted(failed)))
+
+
+def run_cocotb(runner, cfg, module, top, build_dir, env, test_dir):
+    coverage_file = test_dir / "coverage.dat"
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"]
+    if COVERAGE:
+        # Zero initial state: a random power-up value would count as a toggle.
+        plusargs = ["+verilator+rand+reset+0", f"+verilator+coverage+file+{coverage_file}"]
+    coverage_file.unlink(missing_ok=True)  # a stale file would be merged as this run's
     runner.test(
         test_module=module,
         hdl_toplevel=top,
         hdl_toplevel_lang="verilog",  # the runner knows it only after its own build()
         build_dir=build_dir,
-        test_dir=build_dir / module,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
-        extra_env={"FDM_CFG": cfg},
+        test_dir=test_dir,
+        results_xml=str(test_dir / "results.xml"),
+        plusargs=plusargs,
+        extra_env={"FDM_CFG": cfg, **(env or {})},
         timescale=("1ns", "1ps"),
     )
+    if COVERAGE:
+        assert coverage_file.is_file(), f"no coverage data from {module}"
 
 
 @pytest.mark.parametrize("cfg,module", CASES, ids=[f"{c}-{m}" for c, m in CASES])
@@ -152,4 +215,4 @@ def test_top(cfg, module, request):
     skip_unless_selected(cfg, module, MODULES)
     if module in KNOWN_ISSUES:
         request.applymarker(pytest.mark.xfail(reason=KNOWN_ISSUES[module], strict=False))
-    run_module(build(cfg), cfg, module, "fdm_tb", ROOT / "build" / f"sim_{cfg}")
+    run_module(build(cfg), cfg, module, "fdm_tb", top_build_dir(cfg), KNOWN_CASES.get(module))

@@ -3,20 +3,22 @@ configuration and runs each unit_*.py cocotb module as one pytest item per (conf
 module). FDM_CFGS selects configurations."""
 import pytest
 
-from test_sim import (BUILD_ARGS, DV, ROOT, build_model, discover_modules, file_list,
-                      run_module, skip_unless_selected)
+from test_sim import (BUILD_ARGS, COVERAGE, DV, ROOT, build_model, discover_modules, file_list,
+                      known_issue_cases, run_module, skip_unless_selected)
 
 UNIT_TOPS = {"unit_pkt": "fdm_pkt_tb"}  # module -> testbench top
 # RTL each unit testbench compiles, taken in rtl/fdm.f order, so it builds apart from the other units
 UNIT_RTL = {"fdm_pkt_tb": {"fdm_pkg", "fdm_sync", "fdm_rst_sync", "fdm_hs_sync", "fdm_skid",
-                           "fdm_fifo", "fdm_ram_1r1w", "fdm_cdc_fifo", "fdm_ingress", "fdm_pktfifo"}}
+                           "fdm_fifo", "fdm_ram_1r1w", "fdm_cdc_fifo", "fdm_ingress_mon", "fdm_ingress",
+                           "fdm_pktfifo"}}
 
 
 MODULES = discover_modules("unit_")
+KNOWN_CASES = known_issue_cases("unit_")
 
 
 def build_dir(cfg, top):
-    return ROOT / "build" / f"unit_{cfg}" / top
+    return ROOT / "build" / (f"cov_unit/{cfg}" if COVERAGE else f"unit_{cfg}") / top
 
 
 def build(cfg, top):
@@ -39,4 +41,4 @@ CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES]
 def test_unit(cfg, module):
     skip_unless_selected(cfg, module, MODULES)
     top = UNIT_TOPS[module]
-    run_module(build(cfg, top), cfg, module, top, build_dir(cfg, top))
+    run_module(build(cfg, top), cfg, module, top, build_dir(cfg, top), KNOWN_CASES.get(module))
