@@ -18,7 +18,7 @@ WORK = Path("/tmp/fdm_mutants")
 OUT = ROOT / "build" / "mutants"
 
 UNITS = {  # unit -> its RTL files, in rtl/fdm.f order
-    "ingress": ["fdm_ingress"],
+    "ingress": ["fdm_ingress_mon", "fdm_ingress"],
     "pktfifo": ["fdm_pktfifo"],
     "desc": ["fdm_desc"],
     "burst": ["fdm_burst_size", "fdm_burst_arb", "fdm_burst_w", "fdm_burst"],
@@ -35,18 +35,18 @@ DRAW_DATAPATH = 26  # first datapath lines in shuffled order
 
 # Tests that cover each unit, cheap ones first; a mutant stops at the first that fails.
 UNIT_TESTS = {
-    "ingress": "unit_pkt,top_ingress,top_single,top_small,top_policy,top_cases,top_errors,"
-               "top_reset,top_resets,top_contain",
-    "pktfifo": "unit_pkt,top_single,top_small,top_policy,top_cases,top_clocks,top_bench,"
-               "top_reset,top_resets,top_contain",
-    "desc": "top_single,top_boundary,top_errors,top_cases,top_reset,top_glb,top_multi,"
-            "top_resets,top_contain",
-    "burst": "top_single,top_small,top_boundary,top_arb,top_cases,top_multi,top_inflight,"
-             "top_bench,top_errors,top_reset,top_contain",
-    "cpl": "top_single,top_errors,top_cases,top_reset,top_inflight,top_glb,top_bench,"
-           "top_irq,top_resets,top_contain",
-    "wb": "top_single,top_regs,top_irq,top_policy,top_glb,top_reset,top_resets,top_errors,"
-          "top_clocks",
+    "ingress": "unit_pkt,top_ingress,top_single,top_small,top_corners,top_policy,top_cases,"
+               "top_errors,top_wrap,top_reset,top_resets,top_contain",
+    "pktfifo": "unit_pkt,top_single,top_small,top_corners,top_policy,top_cases,top_clocks,"
+               "top_bench,top_reset,top_resets,top_contain",
+    "desc": "top_single,top_boundary,top_addr,top_errors,top_cases,top_corners,top_reset,"
+            "top_glb,top_multi,top_wrap,top_resets,top_contain",
+    "burst": "top_single,top_small,top_boundary,top_addr,top_arb,top_cases,top_multi,"
+             "top_inflight,top_bench,top_corners,top_errors,top_reset,top_contain",
+    "cpl": "top_single,top_errors,top_cases,top_corners,top_reset,top_inflight,top_glb,"
+           "top_bench,top_irq,top_wrap,top_resets,top_contain",
+    "wb": "top_single,top_regmap,top_regs,top_wb_pipe,top_irq,top_policy,top_glb,top_wrap,"
+          "top_reset,top_resets,top_errors,top_clocks",
 }
 
 COLUMNS = ["id", "unit", "file", "line", "class", "cfg", "tests", "old", "new", "result"]
@@ -268,7 +268,15 @@ def wait_for_memory(gib=6):
 
 # A failing cocotb test or a fired assertion ends the item at once: the rest of the
 # module's tests would only add time.
-FIRST_FAILURE = re.compile(r"cocotb\.regression\s+\S+ failed|Assertion failed|%Error")
+FIRST_FAILURE = re.compile(r"cocotb\.regression\s+(\S+) failed|Assertion failed|%Error")
+BASELINE_FAILS = set()  # known-issue cases failing unmutated: (cfg, test, case)
+
+
+def first_failure(text, cfg, test):
+    for match in FIRST_FAILURE.finditer(text):
+        if match.group(1) is None or (cfg, test, match.group(1)) not in BASELINE_FAILS:
+            return True
+    return False
 
 
 def run_test(copy, cfg, test, log, limit_s, run_id, stop_early=True):
@@ -298,7 +306,7 @@ def run_test(copy, cfg, test, log, limit_s, run_id, stop_early=True):
                 if stop_early and exe.is_file():  # a build error is no kill
                     with open(log, errors="replace") as f:
                         f.seek(offset)
-                        if FIRST_FAILURE.search(f.read()):
+                        if first_failure(f.read(), cfg, test):
                             status = "failed"
                             break
                 if time.monotonic() - start > limit_s:
@@ -380,6 +388,9 @@ def baseline(pairs, jobs):
             print(f"baseline {cfg:4} {test:22} {status} {seconds:6.0f} s", flush=True)
             if status != "passed":
                 raise SystemExit(f"baseline {cfg} {test}: {status}; see {OUT}")
+            text = (OUT / f"baseline_{cfg}_{test}.log").read_text(errors="replace")
+            for case in re.findall(r"cocotb\.regression\s+(\S+) failed", text):
+                BASELINE_FAILS.add((cfg, test, case))  # known-issue cases (XFAIL)
             limits[(cfg, test)] = 3 * seconds + 300  # the first item of a mutant also builds
     shutil.rmtree(copy)
     return limits
