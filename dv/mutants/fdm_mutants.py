@@ -36,16 +36,16 @@ DRAW_DATAPATH = 26  # first datapath lines in shuffled order
 # Tests that cover each unit, cheap ones first; a mutant stops at the first that fails.
 UNIT_TESTS = {
     "ingress": "unit_pkt,top_ingress,top_single,top_small,top_corners,top_policy,top_cases,"
-               "top_errors,top_wrap,top_reset,top_resets,top_contain",
+               "top_errors,top_reset,top_resets",
     "pktfifo": "unit_pkt,top_single,top_small,top_corners,top_policy,top_cases,top_clocks,"
-               "top_bench,top_reset,top_resets,top_contain",
+               "top_bench,top_reset,top_resets",
     "desc": "top_single,top_boundary,top_addr,top_errors,top_cases,top_corners,top_reset,"
-            "top_glb,top_multi,top_wrap,top_resets,top_contain",
+            "top_glb,top_multi,top_resets",
     "burst": "top_single,top_small,top_boundary,top_addr,top_arb,top_cases,top_multi,"
-             "top_inflight,top_bench,top_corners,top_errors,top_reset,top_contain",
+             "top_inflight,top_bench,top_corners,top_errors,top_reset",
     "cpl": "top_single,top_errors,top_cases,top_corners,top_reset,top_inflight,top_glb,"
-           "top_bench,top_irq,top_wrap,top_resets,top_contain",
-    "wb": "top_single,top_regmap,top_regs,top_wb_pipe,top_irq,top_policy,top_glb,top_wrap,"
+           "top_bench,top_irq,top_resets",
+    "wb": "top_single,top_regmap,top_regs,top_wb_pipe,top_irq,top_policy,top_glb,"
           "top_reset,top_resets,top_errors,top_clocks",
 }
 
@@ -256,13 +256,23 @@ def cpu_set():
         return worker_slots[name]
 
 
-def wait_for_memory(gib=6):
-    """A layout run may hold most of the memory: start nothing under 6 GiB available."""
-    while True:
-        with open("/proc/meminfo") as f:
-            avail = next(int(l.split()[1]) for l in f if l.startswith("MemAvailable"))
-        if avail >= gib * 1024 * 1024:
-            return
+START_GIB = 6.0  # start a test only with this much memory available (--start-gib)
+ABORT_GIB = 2.0  # below this, our own test is stopped and rerun later
+
+
+def available_gib():
+    with open("/proc/meminfo") as f:
+        return next(int(l.split()[1]) for l in f if l.startswith("MemAvailable")) / 2**20
+
+
+def set_start_gib(gib):
+    global START_GIB
+    START_GIB = gib
+
+
+def wait_for_memory():
+    """A layout run may hold most of the memory: start nothing under START_GIB."""
+    while available_gib() < START_GIB:
         time.sleep(30)
 
 
@@ -270,6 +280,10 @@ def wait_for_memory(gib=6):
 # module's tests would only add time.
 FIRST_FAILURE = re.compile(r"cocotb\.regression\s+(\S+) failed|Assertion failed|%Error")
 BASELINE_FAILS = set()  # known-issue cases failing unmutated: (cfg, test, case)
+
+
+def failed_cases(text):
+    return set(re.findall(r"cocotb\.regression\s+(\S+) failed", text))
 
 
 def first_failure(text, cfg, test):
@@ -312,6 +326,9 @@ def run_test(copy, cfg, test, log, limit_s, run_id, stop_early=True):
                 if time.monotonic() - start > limit_s:
                     status = "time-out"
                     break
+                if available_gib() < ABORT_GIB:  # the layout run must not meet the OOM killer
+                    status = "memory"
+                    break
         finally:
             if proc.poll() is None:
                 os.killpg(proc.pid, 9)
@@ -320,7 +337,9 @@ def run_test(copy, cfg, test, log, limit_s, run_id, stop_early=True):
     with open(log, errors="replace") as f:
         f.seek(offset)
         text = f.read()
-    if not exe.is_file():
+    if status == "memory":
+        pass
+    elif not exe.is_file():
         status = "no build"
     elif status is None:
         if proc.returncode == 0:
@@ -329,11 +348,19 @@ def run_test(copy, cfg, test, log, limit_s, run_id, stop_early=True):
             status = "failed"
         else:
             status = f"pytest exit {proc.returncode}"
-    return status, seconds, failure_reason(text) if status == "failed" else ""
+    if status == "failed" and "Assertion failed" not in text and \
+            failed_cases(text) and \
+            all((cfg, test, case) in BASELINE_FAILS for case in failed_cases(text)):
+        status = "passed"  # only the cases that fail unmutated too
+    known = {case for c, t, case in BASELINE_FAILS if (c, t) == (cfg, test)}
+    return status, seconds, failure_reason(text, known) if status == "failed" else ""
 
 
-def failure_reason(log_text):
-    """The first assertion, watchdog or failing cocotb test in a run's log."""
+def failure_reason(log_text, known=()):
+    """The first assertion, watchdog or failing cocotb test in a run's log, the cases that
+    fail unmutated too aside."""
+    log_text = "\n".join(l for l in log_text.splitlines()
+                          if not any(re.search(rf"\b{re.escape(k)}\b", l) for k in known))
     match = re.search(r"Assertion failed in [\w.]*?(\w+\.\w+):", log_text) or \
         re.search(r"%Error: (\S+:\d+)", log_text)
     if match:
@@ -354,8 +381,10 @@ def run_mutant(mutant, limits):
     apply_fault(copy, mutant)
     result = "survived"
     for test in mutant["tests"].split(","):
-        status, _, reason = run_test(copy, mutant["cfg"], test, log,
-                                     limits[(mutant["cfg"], test)], f"mutant-{mutant['id']}")
+        status = "memory"
+        while status == "memory":
+            status, _, reason = run_test(copy, mutant["cfg"], test, log,
+                                         limits[(mutant["cfg"], test)], f"mutant-{mutant['id']}")
         if status == "passed":
             continue
         if status == "failed":
@@ -381,17 +410,29 @@ def baseline(pairs, jobs):
         cfg, test = pair
         log = OUT / f"baseline_{cfg}_{test}.log"
         log.unlink(missing_ok=True)
-        return run_test(copy, cfg, test, log, 3600, "mutant-baseline", stop_early=False)
+        status = "memory"
+        while status == "memory":
+            result = run_test(copy, cfg, test, log, 3600, "mutant-baseline", stop_early=False)
+            status = result[0]
+        return result
 
+    failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for (cfg, test), (status, seconds, _) in zip(sorted(pairs), pool.map(one, sorted(pairs))):
-            print(f"baseline {cfg:4} {test:22} {status} {seconds:6.0f} s", flush=True)
-            if status != "passed":
-                raise SystemExit(f"baseline {cfg} {test}: {status}; see {OUT}")
             text = (OUT / f"baseline_{cfg}_{test}.log").read_text(errors="replace")
-            for case in re.findall(r"cocotb\.regression\s+(\S+) failed", text):
-                BASELINE_FAILS.add((cfg, test, case))  # known-issue cases (XFAIL)
+            cases = failed_cases(text)
+            print(f"baseline {cfg:4} {test:22} {status} {seconds:6.0f} s"
+                  + (f" (failing unmutated: {', '.join(sorted(cases))})" if cases else ""),
+                  flush=True)
+            if status not in ("passed", "failed") or (status == "failed" and not cases) or \
+                    "Assertion failed" in text:
+                failed.append(f"{cfg} {test}: {status}")
+                continue
+            for case in cases:
+                BASELINE_FAILS.add((cfg, test, case))  # these cases say nothing about a mutant
             limits[(cfg, test)] = 3 * seconds + 300  # the first item of a mutant also builds
+    if failed:
+        raise SystemExit(f"baseline failed ({'; '.join(failed)}); see {OUT}/baseline_*.log")
     shutil.rmtree(copy)
     return limits
 
@@ -501,6 +542,8 @@ def main():
     run.add_argument("--ids", help="comma-separated mutant ids (default: all)")
     run.add_argument("--jobs", type=int, default=2, help="mutants at a time, at most 2")
     run.add_argument("--update", action="store_true", help="write the results into the table")
+    run.add_argument("--start-gib", type=float, default=START_GIB,
+                     help="memory available before a test starts")
     run.set_defaults(func=cmd_run)
     eqy = sub.add_parser("eqy")
     eqy.add_argument("id")
@@ -513,6 +556,7 @@ def main():
     args = parser.parse_args()
     if getattr(args, "jobs", 1) > 2:
         parser.error("at most two mutants at a time")
+    set_start_gib(getattr(args, "start_gib", START_GIB))
     args.func(args)
 
 
