@@ -12,4 +12,5 @@ Eight-channel AXI4-Stream to AXI4 write DMA with descriptor rings. Release 1.0.0
    programming
    integration
    design_review
+   mutants
    changelog

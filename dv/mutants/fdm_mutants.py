@@ -521,10 +521,13 @@ def cmd_eqy(args):
     # partition that reads them.
     match = "".join(f"[match mutant_unit]\ngold-nomatch {n}\ngate-nomatch {n}\n\n"
                     for n in args.nomatch)
+    if args.regs_only:  # cut only at flops (names *_q), so a big unit has few partitions
+        match += "[match mutant_unit]\nnodefault\ngold-match *_q\n\n"
     (work / "mutant.eqy").write_text(EQY_SCRIPT.format(
         gold_f=work / "gold.f", gate_f=work / "gate.f", top=top, unit=unit, depth=args.depth,
         match=match))
-    proc = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True, text=True)
+    proc = subprocess.run(["eqy", "-j", str(args.eqy_jobs), "-f", "mutant.eqy"], cwd=work,
+                          capture_output=True, text=True)
     (work / "eqy.log").write_text(proc.stdout + proc.stderr)
     proved = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
     print(f"{args.id}: {'proved equivalent' if proved else 'NOT proved'} ({work / 'eqy.log'})")
@@ -552,6 +555,9 @@ def main():
     eqy.add_argument("--table", type=Path, default=TABLE)
     eqy.add_argument("--depth", type=int, default=8)
     eqy.add_argument("--nomatch", action="append", default=[], help="net left unmatched")
+    eqy.add_argument("--regs-only", action="store_true", help="match flops and ports only")
+    eqy.add_argument("--jobs", dest="eqy_jobs", type=int, default=1,
+                     help="partitions proved at a time")
     eqy.set_defaults(func=cmd_eqy)
     args = parser.parse_args()
     if getattr(args, "jobs", 1) > 2:

@@ -8,6 +8,12 @@ from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, REG_GLB_ERR, Cause, State
 from fdm_env import FdmEnv, assert_no_record, cfg_from_env, slot_addr, status, test_seed
 
 
+FDM_KNOWN_ISSUE_CASES = {
+    "data_error_index_after_soft_reset": "after a soft reset and new descriptors, the ring "
+    "slots of the packets behind a data DECERR hold records where the model keeps the "
+    "descriptors; not yet traced to the test or the RTL",
+}
+
 MAX_CYCLES = 150_000   # a hang fails in well under the module's time budget
 SETTLE_NS = 1000       # control snapshots reach the stream side well within this
 
@@ -539,3 +545,27 @@ async def ring_at_top_of_address_space(dut):
         started = [e for e in env.mem.aw_log[aws:] + env.mem.ar_log[ars:] if e["id"] == refused]
         assert not started, f"ch{refused}: AW or AR after a refused enable: {started[:2]}"
     await env.check()
+
+
+@cocotb.test()
+async def data_error_index_after_soft_reset(dut):
+    """Three packets, a soft reset, then DECERR on the second packet after it: ERR_INDEX is
+    that packet's ring index counted from 0 again, as HEAD restarts with the flush (R17)."""
+    env = FdmEnv(dut, test_seed(8811), max_cycles=MAX_CYCLES, mem_args={"b_latency": (2, 20)})
+    await env.start()
+    rng = env.rng
+    await env.setup_channel(0, ring_log2=3, stall=False)
+    await env.post_buffers(0, [256] * 3)
+    await Timer(2000, unit="ns")
+    await send_all(env, 0, [rng.randbytes(256) for _ in range(3)])
+    await env.wait_settled()
+    await soft_reset(env, 0)
+    await env.setup_channel(0, ring_log2=3, stall=False)
+    addrs = await env.post_buffers(0, [256] * 3)
+    inject(env, addrs[1], addrs[1] + 256, "DECERR")
+    await Timer(2000, unit="ns")
+    await send_all(env, 0, [rng.randbytes(256) for _ in range(3)])
+    await wait_state(env, 0, State.HALTED)
+    await env.check()
+    assert env.mem.faults.get("b_decerr"), "stimulus: the DECERR range was never written"
+    await expect_halt(env, 0, Cause.DATA_DECERR, 1)

@@ -1,0 +1,134 @@
+Mutants
+=======
+
+How well the test suite notices a wrong line of RTL. Each mutant is a deliberate test
+bug: a one-line change applied to a copy of the repository in ``/tmp``, run against
+the tests of its unit and thrown away. None of them is a switch, define or parameter in
+the product; the RTL in ``rtl/`` is never edited.
+
+``make mutants`` (outside CI) runs every row of ``dv/mutants/mutants.tsv`` with
+``dv/mutants/fdm_mutants.py``, prints the kill ratio and fails if an old text is not
+on its line, a baseline test fails, or a result differs from the table.
+
+Draw
+----
+
+``fdm_mutants.py candidates`` lists the logic lines of the six units' files
+(fdm_ingress; fdm_pktfifo; fdm_desc; fdm_burst with fdm_burst_size, fdm_burst_arb and
+fdm_burst_w; fdm_cpl with fdm_chctl; fdm_wb with fdm_wb_ch and fdm_wb_irq): statements
+and conditions of the module bodies, without comments, declarations, instance
+connections, generate blocks, the flops' reset test, begin/end lines and everything
+after ```ifndef SYNTHESIS`` (the assertions). A line is *control* if it is a condition
+(``if``, ``case``, a case label, a loop) or assigns a signal whose name marks a
+handshake, state, pointer, count or flag that decides when something happens; the rest
+is *datapath*. The list is in file and line order, so the draw is reproducible:
+
+.. code-block:: bash
+
+   shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:fafnir-mutants \
+        -nosalt </dev/zero 2>/dev/null) build/mutants/candidates.tsv
+
+The first 30 control and 26 datapath lines in shuffled order are the drawn lines
+(``m01``-``m56``, on the merged RTL named in the table's header). Each got one fault
+written by hand; all built, so no line needed a second fault (a ``no build`` is recorded
+as such and replaced on the same line). ``k01``-``k06`` are chosen by hand for fault
+kinds the draw did not reach: a 4 KiB split and a MAX_BURST clamp off by one, the
+RUNT_MIN compare, the ring window, record-before-data priority and a gray-code bit.
+Among the drawn faults are flipped conditions, off-by-one bounds, dropped and wrong
+resets, stuck handshakes (AWVALID, BREADY, RREADY paths) and WSTRB bits.
+
+Run
+---
+
+Per mutant: a fresh copy of the repository's files, the old text checked on its line
+(exactly once), the replacement, then the row's tests one at a time through
+``dv/tests/test_sim.py`` (``test_unit.py`` for ``unit_pkt``) in the row's
+configuration: robot-min unless the line exists only in robot-main. The first failing
+cocotb test, fired assertion or testbench cycle watchdog ends the mutant as killed. A
+wall-clock time-out is not a kill, nor is a failed build. Every test named in the table
+first runs on an unmutated copy and must pass. Two mutants run at a time, each on its
+own Verilator build.
+
+Results
+-------
+
+Run with ``fdm_mutants.py run`` on robot-min, two mutants at a time; 34 minutes,
+while a layout run held 18.6 GB, so a test started only with 3.5 GB available (the
+script's default is 6) and stopped below 2 GB. Three modules were left out of every
+row because they fail on the unmutated merged RTL: ``top_contain`` (assertion
+``a_wait_bound`` in ``fdm_burst_arb``), ``top_wrap`` (``counters_wrap``, and
+``head_wrap`` with assertion ``a_tok_idx_behind_fetch``); one case each of
+``top_corners`` and ``top_resets`` fails unmutated too and counts for no mutant.
+
+=========== ======= ====== ==============================================
+unit        mutants killed first failing module (mutants)
+=========== ======= ====== ==============================================
+ingress     9       9      ``unit_pkt`` (8), ``top_policy`` (1)
+pktfifo     3       3      ``unit_pkt`` (3)
+desc        15      13     ``top_single`` (8), ``top_errors`` (3),
+                           ``top_boundary`` (2)
+burst       13      10     ``top_single`` (7), ``top_small`` (2),
+                           ``top_boundary`` (1)
+cpl         10      8      ``top_single`` (3), ``top_errors`` (3),
+                           ``top_cases`` (1), ``top_corners`` (1)
+wb          12      10     ``top_single`` (3), ``top_irq`` (2), ``top_glb``
+                           (2), ``top_regs``, ``top_regmap``, ``top_wb_pipe``
+control     34      31
+datapath    28      22
+all         62      53     24 by an assertion, 8 by the watchdog, 21 by a
+                           test's check
+=========== ======= ====== ==============================================
+
+**Kill ratio: 53 of 62, 85.5 %** (drawn lines alone: 47 of 56, 83.9 %); the target
+is 95 %, so it is missed. Leaving out the survivors proved equivalent by eqy (below)
+gives MUTANTS_PROVED.
+
+Survivors
+---------
+
+``fdm_mutants.py eqy ID INSTANCE`` proves a mutant equivalent at the ports of one
+unit instance (gold: the repository's RTL, gate: the mutated copy), leaving the
+named nets unmatched so that the partition reading them is proved whole.
+
+===== ================================ ================================================
+id    fault                            resolution
+===== ================================ ================================================
+m52   ``fdm_chctl`` ``poison_idx_q``   Proved equivalent by eqy (``fdm_chctl``,
+      reset to all ones                ``poison_idx_q``, ``poison_hit_q``, ``err_idx``
+                                       unmatched): loaded every cycle, read only with
+                                       ``poison_hit_q``, which resets to 0.
+m34   ``fdm_wb`` alignment checks      M34_RESOLUTION
+      only address bit 0
+m54   ``fdm_chctl`` ``pkt_idx_q`` not  A test gap: a data error after a soft reset
+      cleared at the flush end         reports ERR_INDEX counted from before the reset.
+                                       New case ``top_errors.data_error_index_after_
+                                       soft_reset`` fails on the unmutated RTL (the
+                                       ring slots behind the DECERR hold records where
+                                       the model keeps descriptors), so it is a known
+                                       issue and kills nothing yet.
+m23   ``fdm_wb_ch`` TAIL resets to 1   Not equivalent: ``wb_rstn`` alone leaves the
+                                       block reset alone, so TAIL reads 1 until the
+                                       drain's ``rst_done`` clears it. No test reads TAIL
+                                       in that window; the test is not written.
+m43   ``fdm_desc`` round-robin mask    Waived: descriptor reads become fixed-priority
+      becomes "channels below"         among channels. The specification fixes no
+                                       order for them and no value written changes;
+                                       only which channel's read goes first.
+m02   ``fdm_burst`` ``tag_rec_addr_o`` Argued equivalent, not proved: loaded at every
+      reset dropped                    grant and read by ``fdm_cpl`` only with
+                                       ``tag_valid_o``, which is reset. It holds only
+                                       at ``fdm_top``, where eqy splits the design into
+                                       about 80,000 partitions.
+m09   ``fdm_burst_size`` request       Argued equivalent, not proved: a loaded buffer
+      without the rows-left check      with no buffer or packet rows left does not
+                                       occur, as the ingress truncates at the buffer and
+                                       the grant of the last rows clears it.
+m44   ``fdm_burst_size`` ``first_q``   Argued equivalent, not proved: set again by the
+      set by a flush                   next buffer load and read only at a grant.
+m46   ``fdm_desc`` ring mask for       Argued equivalent, not proved: dead branch, as
+      RING_LOG2 = 0                    ``fdm_wb_ch`` saturates RING_LOG2 to 1..15.
+===== ================================ ================================================
+
+The requirement allows at most two waivers; m43 and four unproven equivalence
+arguments make five, and m23 and m54 still want their killing tests, so the mutant
+requirement is not met by this run.
