@@ -52,9 +52,10 @@ own Verilator build.
 Results
 -------
 
-Run with ``fdm_mutants.py run`` on robot-min, two mutants at a time; 34 minutes,
+Run with ``fdm_mutants.py run`` on robot-min, two mutants at a time (34 minutes;
+m23 and m54 again with ``--ids`` once their new cases were written),
 while a layout run held 18.6 GB, so a test started only with 3.5 GB available (the
-script's default is 6) and stopped below 2 GB. Three modules were left out of every
+script's default is 6) and stopped below 2 GB. Two modules were left out of every
 row because they fail on the unmutated merged RTL: ``top_contain`` (assertion
 ``a_wait_bound`` in ``fdm_burst_arb``), ``top_wrap`` (``counters_wrap``, and
 ``head_wrap`` with assertion ``a_tok_idx_behind_fetch``); one case each of
@@ -71,17 +72,18 @@ burst       13      10     ``top_single`` (7), ``top_small`` (2),
                            ``top_boundary`` (1)
 cpl         10      8      ``top_single`` (3), ``top_errors`` (3),
                            ``top_cases`` (1), ``top_corners`` (1)
-wb          12      10     ``top_single`` (3), ``top_irq`` (2), ``top_glb``
-                           (2), ``top_regs``, ``top_regmap``, ``top_wb_pipe``
+wb          12      11     ``top_single`` (3), ``top_irq`` (2), ``top_glb``
+                           (2), ``top_regs``, ``top_regmap``, ``top_wb_pipe``,
+                           ``top_resets``
 control     34      31
 datapath    28      22
-all         62      53     24 by an assertion, 8 by the watchdog, 21 by a
+all         62      54     24 by an assertion, 8 by the watchdog, 22 by a
                            test's check
 =========== ======= ====== ==============================================
 
-**Kill ratio: 53 of 62, 85.5 %** (drawn lines alone: 47 of 56, 83.9 %); the target
-is 95 %, so it is missed. Leaving out the survivors proved equivalent by eqy (below)
-gives MUTANTS_PROVED.
+**Kill ratio: 54 of 62, 87.1 %** (drawn lines alone: 48 of 56, 85.7 %), with m23
+killed by the test added for it; the target is 95 %, so it is missed. Leaving out m34 and m52, proved equivalent by eqy (below),
+gives 54 of 60, 90.0 %.
 
 Survivors
 ---------
@@ -97,8 +99,10 @@ m52   ``fdm_chctl`` ``poison_idx_q``   Proved equivalent by eqy (``fdm_chctl``,
       reset to all ones                ``poison_idx_q``, ``poison_hit_q``, ``err_idx``
                                        unmatched): loaded every cycle, read only with
                                        ``poison_hit_q``, which resets to 0.
-m34   ``fdm_wb`` alignment checks      M34_RESOLUTION
-      only address bit 0
+m34   ``fdm_wb`` alignment checks      Proved equivalent by eqy (``fdm_wb``, cut at
+      only address bit 0               its flops): an offset 2 from a register decodes
+                                       to no register, so ERR follows anyway and the
+                                       page's write enable stays low.
 m54   ``fdm_chctl`` ``pkt_idx_q`` not  A test gap: a data error after a soft reset
       cleared at the flush end         reports ERR_INDEX counted from before the reset.
                                        New case ``top_errors.data_error_index_after_
@@ -106,10 +110,11 @@ m54   ``fdm_chctl`` ``pkt_idx_q`` not  A test gap: a data error after a soft res
                                        ring slots behind the DECERR hold records where
                                        the model keeps descriptors), so it is a known
                                        issue and kills nothing yet.
-m23   ``fdm_wb_ch`` TAIL resets to 1   Not equivalent: ``wb_rstn`` alone leaves the
-                                       block reset alone, so TAIL reads 1 until the
-                                       drain's ``rst_done`` clears it. No test reads TAIL
-                                       in that window; the test is not written.
+m23   ``fdm_wb_ch`` TAIL resets to 1   Killed by the new case ``top_resets.tail_right_
+                                       after_control_reset``: ``wb_rstn`` alone leaves
+                                       the block reset alone, so the mutant's TAIL reads
+                                       1 until the drain's ``rst_done`` clears it. The
+                                       case passes on the unmutated RTL.
 m43   ``fdm_desc`` round-robin mask    Waived: descriptor reads become fixed-priority
       becomes "channels below"         among channels. The specification fixes no
                                        order for them and no value written changes;
@@ -130,5 +135,5 @@ m46   ``fdm_desc`` ring mask for       Argued equivalent, not proved: dead branc
 ===== ================================ ================================================
 
 The requirement allows at most two waivers; m43 and four unproven equivalence
-arguments make five, and m23 and m54 still want their killing tests, so the mutant
+arguments make five, and m54's killing test is a known issue, so the mutant
 requirement is not met by this run.

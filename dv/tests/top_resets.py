@@ -1287,3 +1287,23 @@ async def block_reset_with_10mhz_stream_clock(dut):
         await post_quick(env, ch, buffer_lengths(plan))
     await send_plans(env, plans)
     await final_check(env, errors)
+
+
+@cocotb.test()
+async def tail_right_after_control_reset(dut):
+    """TAIL written on every channel, then wb_rstn: straight after the release, while the
+    drains the reset starts still run, TAIL reads as the model gives it (its reset value)."""
+    env = FdmEnv(dut, test_seed(9510))
+    await env.start()
+    cfg = env.cfg
+    for ch in range(cfg.num_ch):
+        await env.ch_write(ch, "TAIL", 5)
+    async with env.bus.lock:
+        await pulse(env, "wb")
+    errors = []
+    for ch in range(cfg.num_ch):
+        got = await env.ch_read(ch, "TAIL")
+        want = env.model.reg_read(ch, "TAIL")
+        if got != want:
+            errors.append(f"ch{ch} TAIL reads {got} after wb_rstn, model {want}")
+    assert not errors, "; ".join(errors)

@@ -77,6 +77,9 @@ make lint test elab
   (`dv/formal`, specification section Formal proofs); fails on any task not PASS. Not
   in `.ci/run` yet; it fails today on the two reset tasks of `fdm_hs_sync` (below).
 - `make synth`: synthesis of robot-main for ASAP7 and OpenSTA (outside CI).
+- `make mutants`: the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of
+  the repository in `/tmp`, against its unit's tests on robot-min (outside CI, about
+  40 minutes); prints the kill ratio (`doc/mutants.rst`).
 
 Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` checks for them.
 SymbiYosys, yices, bitwuzla and yosys-abc come with it too; a missing one fails
@@ -119,7 +122,13 @@ One line each: what, and why it stands.
   after a destination reset, or the bundle's own reset); reset-free, it is proved.
 - The arbiter's bounded wait is proved for 2 and 4 channels, not for robot-main's 8
   (the solver did not finish in 400 s); the bound is asserted in simulation.
-- Coverage, mutants and a gate-level run of the synthesized netlist have
+- Mutants: 54 of 62 killed (87.1 %) against the 95 % target; of the eight survivors one
+  is proved equivalent by eqy, five are argued or waived (the limit is two), and m54's
+  new test is a known failure (`doc/mutants.rst`).
+- `top_errors.data_error_index_after_soft_reset` fails (XFAIL): after a soft reset and
+  new descriptors, the ring slots behind a data DECERR hold records where the model
+  keeps the descriptors; not yet traced to the test or the RTL.
+- Coverage and a gate-level run of the synthesized netlist have
   no make target yet; the test plan's cover points are written as `cover property` in the
   RTL, but which of them the suite hits is not measured (a scratch coverage run of two
   modules hit 12 of 30).
