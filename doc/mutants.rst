@@ -90,7 +90,13 @@ Survivors
 
 ``fdm_mutants.py eqy ID INSTANCE`` proves a mutant equivalent at the ports of one
 unit instance (gold: the repository's RTL, gate: the mutated copy), leaving the
-named nets unmatched so that the partition reading them is proved whole.
+named nets unmatched so that the partition reading them is proved whole:
+
+.. code-block:: bash
+
+   dv/mutants/fdm_mutants.py eqy m52 'fdm_chctl$fdm_top_min.u_top.u_cpl.gen_ch[0].u_chctl' \
+       --nomatch poison_idx_q --nomatch poison_hit_q --nomatch err_idx
+   dv/mutants/fdm_mutants.py eqy m34 'fdm_wb$fdm_top_min.u_top.u_wb' --regs-only --jobs 3
 
 ===== ================================ ================================================
 id    fault                            resolution
