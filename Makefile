@@ -6,7 +6,7 @@ TOPS     := fdm_top fdm_top_min
 RTL_F    := rtl/fdm.f
 BUILD    := build
 
-.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test contain bench elab formal cover doc synth pnr gl clean
+.PHONY: all lint lint-regs lint-core lint-verilator lint-slang fusesoc-lint test contain bench elab formal cover doc synth pnr gl mutants clean
 
 all: lint test elab
 
@@ -149,6 +149,11 @@ $(BUILD)/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v: $(RTL_SRCS) syn/co
 
 gl: $(GL_NETLIST)
 	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) dv/gl/run_gl.py $(GL_NETLIST)
+
+# One-line RTL faults of dv/mutants/mutants.tsv, each run on its own copy of the repository
+# in /tmp, two at a time (outside CI); prints the kill ratio.
+mutants:
+	PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) dv/mutants/fdm_mutants.py run
 
 clean:
 	rm -rf $(BUILD)
