@@ -671,7 +671,8 @@ class FdmEnv:
             size = 1 << self.ring_log2[ch]
             latest = {}
             for rec in self.model.records(ch):
-                latest[rec["index"] % size] = rec
+                if not rec.get("overwritten"):
+                    latest[rec["index"] % size] = rec
             for rec in self.model.maybe_records(ch):
                 latest.pop(rec["index"] % size, None)
             for slot, rec in sorted(latest.items()):

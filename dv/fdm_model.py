@@ -354,6 +354,9 @@ class FdmModel:
         slot = self.slot_addr(ch, index)
         self.image.write(slot, data)
         c = self.chans[ch]
+        for rec in c.records + c.maybe_records:   # software reuses the slot: its record is gone
+            if self.slot_addr(ch, rec["index"]) == slot:
+                rec["overwritten"] = True
         if c.state != State.DISABLED:
             seq = self._seq(c, index)
             if c.claim <= seq < c.tail_seq():

@@ -8,11 +8,6 @@ from fdm_cfg import CTRL_ENABLE, CTRL_SOFT_RESET, REG_GLB_ERR, Cause, State
 from fdm_env import FdmEnv, assert_no_record, cfg_from_env, slot_addr, status, test_seed
 
 
-FDM_KNOWN_ISSUE_CASES = {
-    "data_error_index_after_soft_reset": "after a soft reset and new descriptors, the ring "
-    "slots of the packets behind a data DECERR hold records where the model keeps the "
-    "descriptors; not yet traced to the test or the RTL",
-}
 
 MAX_CYCLES = 150_000   # a hang fails in well under the module's time budget
 SETTLE_NS = 1000       # control snapshots reach the stream side well within this
