@@ -59,7 +59,9 @@ script's default is 6) and stopped below 2 GB. Two modules were left out of ever
 row because they fail on the unmutated merged RTL: ``top_contain`` (assertion
 ``a_wait_bound`` in ``fdm_burst_arb``), ``top_wrap`` (``counters_wrap``, and
 ``head_wrap`` with assertion ``a_tok_idx_behind_fetch``); one case each of
-``top_corners`` and ``top_resets`` fails unmutated too and counts for no mutant.
+``top_corners`` and ``top_resets`` fails unmutated too and counts for no mutant. These
+failures were test and assertion faults, fixed since; the mutants were not run
+again with those modules.
 
 =========== ======= ====== ==============================================
 unit        mutants killed first failing module (mutants)
@@ -70,20 +72,20 @@ desc        15      13     ``top_single`` (8), ``top_errors`` (3),
                            ``top_boundary`` (2)
 burst       13      10     ``top_single`` (7), ``top_small`` (2),
                            ``top_boundary`` (1)
-cpl         10      8      ``top_single`` (3), ``top_errors`` (3),
+cpl         10      9      ``top_single`` (3), ``top_errors`` (4),
                            ``top_cases`` (1), ``top_corners`` (1)
 wb          12      11     ``top_single`` (3), ``top_irq`` (2), ``top_glb``
                            (2), ``top_regs``, ``top_regmap``, ``top_wb_pipe``,
                            ``top_resets``
 control     34      31
-datapath    28      22
-all         62      54     24 by an assertion, 8 by the watchdog, 22 by a
+datapath    28      23
+all         62      55     24 by an assertion, 8 by the watchdog, 23 by a
                            test's check
 =========== ======= ====== ==============================================
 
-**Kill ratio: 54 of 62, 87.1 %** (drawn lines alone: 48 of 56, 85.7 %), with m23
-killed by the test added for it; the target is 95 %, so it is missed. Leaving out m34 and m52, proved equivalent by eqy (below),
-gives 54 of 60, 90.0 %.
+**Kill ratio: 55 of 62, 88.7 %** (drawn lines alone: 49 of 56, 87.5 %), with m23 and
+m54 killed by the tests added for them; the target is 95 %, so it is missed. Leaving out
+m34 and m52, proved equivalent by eqy (below), gives 55 of 60, 91.7 %.
 
 Survivors
 ---------
@@ -109,13 +111,13 @@ m34   ``fdm_wb`` alignment checks      Proved equivalent by eqy (``fdm_wb``, cut
       only address bit 0               its flops): an offset 2 from a register decodes
                                        to no register, so ERR follows anyway and the
                                        page's write enable stays low.
-m54   ``fdm_chctl`` ``pkt_idx_q`` not  A test gap: a data error after a soft reset
-      cleared at the flush end         reports ERR_INDEX counted from before the reset.
-                                       New case ``top_errors.data_error_index_after_
-                                       soft_reset`` fails on the unmutated RTL (the
-                                       ring slots behind the DECERR hold records where
-                                       the model keeps descriptors), so it is a known
-                                       issue and kills nothing yet.
+m54   ``fdm_chctl`` ``pkt_idx_q`` not  Killed by the new case ``top_errors.data_error_
+      cleared at the flush end         index_after_soft_reset``: a data error after a
+                                       soft reset reports ERR_INDEX counted from before
+                                       the reset. The case first failed on the unmutated
+                                       RTL through a model fault (a descriptor written
+                                       over a ring slot kept the old record expected);
+                                       with the model fixed it passes there.
 m23   ``fdm_wb_ch`` TAIL resets to 1   Killed by the new case ``top_resets.tail_right_
                                        after_control_reset``: ``wb_rstn`` alone leaves
                                        the block reset alone, so the mutant's TAIL reads
@@ -141,5 +143,4 @@ m46   ``fdm_desc`` ring mask for       Argued equivalent, not proved: dead branc
 ===== ================================ ================================================
 
 The requirement allows at most two waivers; m43 and four unproven equivalence
-arguments make five, and m54's killing test is a known issue, so the mutant
-requirement is not met by this run.
+arguments make five, so the mutant requirement is not met by this run.
