@@ -354,7 +354,10 @@ class FdmModel:
         slot = self.slot_addr(ch, index)
         self.image.write(slot, data)
         c = self.chans[ch]
-        for rec in c.records + c.maybe_records:   # software reuses the slot: its record is gone
+        # Software reuses the slot: its record is gone. Only the last ring's worth of
+        # records can still sit in a slot.
+        size = 1 << c.ring_log2
+        for rec in c.records[-size:] + c.maybe_records[-size:]:
             if self.slot_addr(ch, rec["index"]) == slot:
                 rec["overwritten"] = True
         if c.state != State.DISABLED:
