@@ -29,13 +29,17 @@ slave holds the registers.
   (NO_TLAST); each error travels to the packet's completion record and a counter.
 - Packet FIFO per channel in a dual-clock RAM with gray pointers, commit/rewind, a publish
   rule that keeps packets apart across the crossing, and drop or stall per channel when no
-  descriptor is posted.
+  descriptor is posted; drops for want of a descriptor and drops while the block is behind
+  (descriptors posted, not yet fetched) are counted apart.
 - Burst engine: weighted round-robin, bursts split at 4 KiB and at MAX_BURST, WSTRB on
-  unaligned starts and ends, AW only when the whole burst is in the FIFO, up to 16 writes
-  in flight (4 on robot-min) counted at grant; a packet's last write slot passes to its
-  completion record, so a record never waits for a slot.
+  unaligned starts and ends, AW only when the whole burst is in the FIFO, every write slot
+  usable (16 writes in flight, 4 on robot-min), counted at grant; a packet's last write
+  slot passes to its completion record, so a record never waits for a slot. A B counts
+  only against a write whose AW and WLAST have handshaken; any other B is consumed and
+  flagged.
 - Descriptor rings of 16-byte descriptors, four prefetched per channel, rejected entries
-  halting the channel in ring order.
+  halting the channel in ring order; a ring that would pass the top of the address space
+  is refused at enable.
 - Completion records written in place after every data write returned OKAY; SLVERR or
   DECERR halts only that channel, with its cause and ring index.
 - Wishbone B4 pipelined slave: enables, soft reset that drains in-flight writes, error
@@ -43,101 +47,139 @@ slave holds the registers.
 - Closed-loop block reset: any `aresetn` pulse holds the core until every stream domain
   and the control domain have been seen in reset, so no width rule; a stopped stream
   clock costs only its own channel. The other resets reach other domains as synchronized
-  levels that no pulse escapes, and writes that a reset would undo get ERR while it is
-  pending.
+  levels, reads after `wb_rstn` return the last delivered status, and writes that a reset
+  would undo get ERR while it is pending.
+- One register description (`regs/fdm.rdl`, SystemRDL) from which the C headers, the RTL
+  constant package, the testbench constants, the register chapter and IP-XACT are
+  generated; a FuseSoC core (`fafnir_dma.core`, `fafnir:dma:fafnir_dma:1.0.0`).
 
 | configuration | channels | data | address | FIFO / channel | writes in flight |
 |---|---|---|---|---|---|
 | robot-main (`fdm_top`) | 8 | 128 bit | 40 bit | 4 KiB | 16 |
 | robot-min (`fdm_top_min`) | 2 | 64 bit | 32 bit | 1 KiB | 4 |
 
-Specification: `doc/spec.rst`; unit interfaces: `doc/interfaces.rst`; design review:
-`doc/design_review.rst`; register header for software: `include/fdm_regs.h`.
+Documents (`make doc` builds them into `build/doc`): specification `doc/spec.rst`, unit
+interfaces `doc/interfaces.rst`, registers `doc/registers.rst`, programming guide
+`doc/programming.rst`, integration guide `doc/integration.rst`, design review
+`doc/design_review.rst`, mutants `doc/mutants.rst`, `CHANGELOG.rst`. Register headers for
+software: `include/fdm_regs.h` (robot-main), `include/fdm_regs_min.h`, `include/fdm_defs.h`.
 
 ## Running
 
-Test command (what CI runs, through `.ci/run`, which first installs the prerequisites and
-a pinned Python venv in `.venv`):
+Two commands: `bash .ci/run` installs the prerequisites (Debian packages and a pinned
+Python venv in `.venv`) and runs the test command; after that, the test command alone:
 
 ```
-make lint test elab
+make lint elab formal doc fusesoc-lint test
 ```
 
-- `make lint`: Verilator `-Wall` and slang on both configurations; project-wide waivers
-  are in `rtl/fdm_lint.vlt`, local ones at their line, each with its reason.
-- `make test`: pytest over `dv/tests`: the model's own tests, the header/package check
-  and the cocotb simulations (Verilator, assertions on, random initial state, fixed seeds)
-  of both configurations, on two pytest-xdist workers (`TEST_JOBS=0` for one process).
-  `FDM_CFGS=min` selects one configuration. Modules marked `FDM_KNOWN_ISSUE` are known
-  failures, listed below; they report XFAIL and do not fail the target.
+- `make lint`: regenerates the register files into `build/regs` and fails on any
+  difference, checks `fafnir_dma.core` against `rtl/fdm.f`, then Verilator `-Wall` and slang
+  on both configurations (waivers in `rtl/fdm_lint.vlt` and at their line, each with its
+  reason).
 - `make elab`: Yosys `read_slang` on both configurations; fails on any latch,
   combinational loop, undriven or multiply driven net.
-- `make formal`: SymbiYosys proofs of the skid, the flop and CDC FIFOs, the handshake
-  synchronizer, the WRR arbiter, the interrupt coalescer and the ingress monitor
-  (`dv/formal`, specification section Formal proofs); fails on any task not PASS. Not
-  in `.ci/run` yet.
-- `make synth`: synthesis of robot-main for ASAP7 and OpenSTA (outside CI).
-- `make mutants`: the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of
-  the repository in `/tmp`, against its unit's tests on robot-min (outside CI, about
-  40 minutes); prints the kill ratio (`doc/mutants.rst`).
+- `make formal`: SymbiYosys proofs (`dv/formal`, specification section Formal proofs);
+  fails on any task not PASS.
+- `make doc`: Sphinx, warnings as errors. `make fusesoc-lint`: the core's lint targets.
+- `make test`: pytest over `dv/tests`: the model's own tests, the register-map check, the
+  ingress+FIFO unit bench and the top-level cocotb simulations (Verilator, assertions on,
+  random initial state, fixed seeds) of both configurations, on two pytest-xdist workers
+  (`TEST_JOBS=0` for one process; `FDM_CFGS=min` selects one configuration). Modules or
+  cases marked `FDM_KNOWN_ISSUE` / `FDM_KNOWN_ISSUE_CASES` are known failures, listed
+  below; they report XFAIL and do not fail the target (none is marked today).
 
-Verilator, slang, Yosys and Verible come with the machine image; `.ci/run` checks for them.
-SymbiYosys, yices, bitwuzla and yosys-abc come with it too; a missing one fails
-`make formal`.
+Outside CI: `make cover` (coverage), `make mutants`, `make contain` (50-seed containment),
+`make bench` (limits), `make gl` (gate-level run), `make synth` (both configurations),
+`make pnr` (robot-min layout; `make -f syn/pnr.mk place-main` takes robot-main through
+placement). Verilator, slang, Yosys, SymbiYosys with its solvers, Verible, Icarus and the
+OpenROAD flow come with the machine image; `.ci/run` checks for the ones it uses.
 
 ## Measured results
 
-Figures from fixed-seed runs; each row names the make target that measured it.
+Each row names the make target that measured it and the commit it measured.
 
-| figure | robot-main | robot-min | target | measured by |
+| figure | robot-main | robot-min | target | measured by (commit) |
 |---|---|---|---|---|
-| packets dropped, all channels streaming 1,500-byte packets at a beat per stream cycle, 100-cycle B latency, 50 packets per channel | 0 of 400 | 0 of 100 | 0 | `make test` (`top_bench.throughput`) |
-| W-channel utilisation in that run | 0.810 | 0.405 | (offered 0.82 / 0.41) | `make test` (`top_bench.throughput`) |
-| idle W cycles between bursts in that run, mean / max | 3.07 / 46 | 38.3 / 104 | - | `make test` (`top_bench.throughput`) |
-| record AW after the packet's last data B, max cycles: full load / light load / light load with 50 % AWREADY back-pressure | 6 / 6 / 10 | 6 / 6 / 7 | <= 64 | `make test` (`top_bench.throughput`, `latency`, `latency_awready_backpressure`) |
-| bytes written outside posted buffers and ring slots under random fault injection (6 seeds; 163 / 128 faults reached the block) | 0 | 0 | 0 | `make test` (`top_contain.containment`) |
-| writes in flight, maximum seen with 300-cycle B latency | - | 4 of 4 | <= 4 | `make test` (`top_inflight.long_b_latency`) |
-| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): `make test` 133 passed, 1 skipped (a robot-min-only module), 2 known failures (XFAIL); whole run | 7 min 48 s | | aim 10 min | `.ci/run` |
-| `make formal` on 2 cores (`taskset -c 0,1`): 15 of 15 tasks PASS | 62 s | | aim 2 min | `make formal` |
-| cells / area / fakeregfile_128x64 macros | 178,192 / 36,565 um^2 / 38 | not run | - | `make synth` |
-| worst setup slack, slow corner, before placement (ideal clocks, no wire load): aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.757 / +3.019 / +6.087 / +0.773 ns | not run | >= 0 | `make synth` |
+| 1,500-byte packets at a beat per stream cycle on every channel, 100-cycle B latency, 50 packets each: stall cycles (TVALID high, TREADY low) / packets dropped or truncated / records or buffers unlike the model | 0 / 0 / 0 | 0 / 0 / 0 | 0 / 0 / 0 | `make test` (`top_bench.throughput`; a05856a) |
+| W-channel utilisation in that run, against the offered load | 0.810 of 0.811 | 0.405 of 0.405 | - | `make test` (`top_bench.throughput`; a05856a) |
+| record AWVALID after the packet's last data B, cycles min / median / max: full load; light load; light load with 50 % AWREADY back-pressure | 6 / 6 / 25; 6 / 6 / 6; 6 / 6 / 10 | 6 / 6 / 6; 6 / 6 / 6; 6 / 6 / 6 | 1..64, every record matched | `make test` (`top_bench`; a05856a) |
+| bytes written outside posted buffers and ring slots under random fault injection; records and buffers unlike the model; W beats without an AW (6 seeds, 166 / 129 faults reached the block) | 0; 0; 0 | 0; 0; 0 | 0 | `make test` (`top_contain.containment`; a05856a) |
+| the same over 50 seeds (1,408 / 1,183 faults reached the block; 1,050 / 859 packets compared) | 0; 0; 0 | 0; 0; 0 | 0 | `make contain` (4faa649, before the review fixes; not rerun) |
+| writes in flight with Bs withheld (a B counted before an AW of its cycle) | 16 of 16 | 4 of 4 | = slots | `make test` (`top_inflight`; a05856a) |
+| saturation: W handshakes per AXI cycle with the streams offering 1.33 x the W rate, B latency 16 / 100, MAX_BURST 256 B / largest | 1.000, 1.000 / 1.000, 1.000 | 1.000, 1.000 / 0.752, 0.945 | (physical limit 1.0) | `make bench` (43d3e6c) |
+| smallest packet lost nowhere at full rate, 100-cycle B: shortest found / every length from (bound set by the write slots) | 256 / 336 B (160 B) | 208 / 320 B (160 B) | - | `make bench` (43d3e6c) |
+| longest B latency with 1,500-byte packets lost nowhere, MAX_BURST 256 B / largest (bound set by the write slots) | 243 / 556 cycles (258 / 796) | 218 / 343 cycles (258 / 433) | 100 | `make bench` (43d3e6c) |
+| `make test`: passed / failed / known failures; time on 2 workers | 105 / 0 / 0; 7 min 27 s | | all pass | `.ci/run` (a05856a) |
+| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): lint, elab, formal, doc, FuseSoC lint, test | 9 min 29 s | | about 12 min | `.ci/run` (a05856a) |
+| formal: tasks PASS; time on 2 cores | 15 of 15; 66 s | | all PASS | `make formal` in `.ci/run` (a05856a) |
+| line / branch / expression / toggle coverage after exclusions; cover points hit | 100 % / 99.8 % (431 of 432) / 98.3 % / 96.0 %; 34 of 37 | 100 % / 99.8 % (440 of 441) / 99.2 % / 96.8 %; 35 of 39 | 100 % / 100 % / reported / 95 %; all | `make cover` (ea9568f) |
+| mutants killed (robot-min; 56 drawn lines and 6 chosen faults) | 55 of 62, 88.7 % (91.7 % without the two proved equivalent) | | 95 % | `make mutants` (3272da4 draw; m54 rerun at 43d3e6c) |
+| synthesized netlist in Icarus from X: control outputs known after reset; short traffic with a DECERR, a soft reset and a re-arm against the model | - | pass (213 s) | pass | `make gl` (43d3e6c) |
+| cells / area / fakeregfile_128x64 macros after synthesis | 184,188 / 37,220 um^2 / 38 | 56,960 / 8,956 um^2 / 2 | - | `make synth` (c21aaf8 main, ea9568f min) |
+| worst setup slack after synthesis, slow corner, ideal clocks, no wires: aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.719 / +3.023 / +5.921 / +0.775 ns | +0.829 / +3.002 / +5.998 / +0.884 ns | >= 0 | `make synth` (c21aaf8 main, ea9568f min) |
+| robot-min routed: setup WNS slow corner aclk / s_clk / wb_clk / crossings; hold WNS fast corner aclk / s_clk / wb_clk; recovery / removal | - | +0.648 / +2.982 / +5.787 / +0.727 ns; +0.014 / +0.021 / +0.038 ns; +1.177 / +0.039 ns (TNS 0 everywhere) | >= 0 | `make pnr` (1dfdb24) |
+| robot-min routed: instances / macros / std-cell area / utilisation; unrouted nets / DRC / antenna; power at the typical corner (default activity) | - | 62,555 / 2 / 8,982 um^2 / 43.4 %; 0 / 0 / 0; 15.9 mW | 0 / 0 / 0 | `make pnr` (1dfdb24) |
+| robot-main placed, not routed (placement parasitics, before clock-tree synthesis): setup WNS slow corner aclk / s_clk (worst of 8) / wb_clk / crossings; instances / macros / utilisation | +0.701 / +2.824 / +5.780 / +0.773 ns; 194,242 / 38 / 40.5 % | - | >= 0 | `make -f syn/pnr.mk place-main` (ea9568f) |
 
-The benchmark lines are printed as `BENCH ...` and the synthesis summary as `SYNTH ...`;
-a benchmark that misses its target fails.
+`make test` prints the benchmark lines as `BENCH ...`; a target it misses fails the test.
 
 ## Known issues
 
 One line each: what, and why it stands.
 
-- Not exercised by any test in the suite: a stream clock stopped (or slower than
-  about 0.4 MHz) during `aresetn`, which leaves that channel in reset until the clock
-  runs; stream clocks slower than 77 MHz; two `aresetn` pulses about 100 ns apart with
-  an enable written between them.
-- Timing is met before placement only: `make synth` times the synthesized netlist with
-  ideal clocks and no wire load (aclk +0.757 ns at 21 logic levels); placement,
-  routing, hold, the fast corner and recovery/removal were not run, robot-min was not
-  synthesized, and the fakeregfile macro library has one (typical) corner only.
-- The arbiter's bounded wait is proved for 2 and 4 channels, not for robot-main's 8
-  (the solver did not finish in 400 s); the bound is asserted in simulation.
-- Mutants: 54 of 62 killed (87.1 %) against the 95 % target; of the eight survivors one
-  is proved equivalent by eqy, five are argued or waived (the limit is two), and m54's
-  new test is a known failure (`doc/mutants.rst`).
-- `top_errors.data_error_index_after_soft_reset` fails (XFAIL): after a soft reset and
-  new descriptors, the ring slots behind a data DECERR hold records where the model
-  keeps the descriptors; not yet traced to the test or the RTL.
-- Coverage and a gate-level run of the synthesized netlist have
-  no make target yet; the test plan's cover points are written as `cover property` in the
-  RTL, but which of them the suite hits is not measured (a scratch coverage run of two
-  modules hit 12 of 30).
+- `make cover` misses two of its targets: one branch (`fdm_chctl`, a soft-reset request
+  arriving while DRAINING: no test of the final suite reaches it) and five cover points
+  (`c_rec_drop`, `c_release_many` and `c_late_channel` on both configurations,
+  `c_fetch_window_full` on robot-min), listed by the report; `c_status_full` and
+  `c_all_rec_due` are excluded as unreachable as built (the status FIFO is as deep as the
+  four prefetch slots, so a last beat never meets it full; records fall due one per cycle).
+- `make mutants` kills 55 of 62 (88.7 %, target 95 %); five survivors are not resolved as
+  the requirement allows (at most two waived): m43 is waived (descriptor-read order, which
+  the specification leaves open), m02, m09, m44 and m46 are argued equivalent but eqy
+  cannot prove them at the top level where they hold (`doc/mutants.rst`).
+- The arbiter's bounded wait is proved for 2 and 4 channels, not for robot-main's 8 (the
+  solvers did not finish); it is asserted in every simulation. The CDC FIFO proof assumes
+  that a flush request waits for the previous acknowledge to fall, which rests on soft
+  resets being far apart and is not enforced in `fdm_pktfifo`.
+- `make pnr` routed the RTL of 1dfdb24, before this release's review fixes; the release
+  RTL is synthesized and timed before placement only (robot-min aclk +0.829 ns). A
+  layout takes about 2.5 hours and most of the memory, and was not rerun.
+- In the routed robot-min, 384 drivers of the `s_clk` clock trees have no extracted
+  parasitics (their escaped bus names in the SPEF do not match the database; the flow's
+  own final report has the same warnings), so `s_clk` hold (+21 ps) and setup are timed
+  without those nets' wire RC.
+- The fakeregfile macro's Liberty view has one corner; every slow- and fast-corner figure
+  uses it as it is.
+- robot-main is not routed: a routed design of its size needs more memory than these
+  machines have. It was placed (`make -f syn/pnr.mk place-main`); its hold figures there
+  come before clock-tree synthesis and hold repair (15 macro write-data pins at -2 ps
+  at the fast corner), so the target exits non-zero on them; recovery/removal and setup
+  meet.
+- A stream clock stopped (or slower than about 0.4 MHz) during `aresetn`, which leaves
+  its channel in reset until the clock runs, is not exercised by any committed test
+  (design review R40); stream clocks are tested at 200, 20 and 10 MHz and randomized.
+- At the largest MAX_BURST (2,048 bytes, robot-main) the record latency misses its
+  target: records up to 91 cycles after their last B at the throughput target's load,
+  where the memory takes 8 AWs ahead of their W and a record's AW queues behind long data
+  bursts (`make bench`); at the 256-byte reset value the maximum is 25.
+- `make bench` figures fall more than 10 % short of the write-slot bounds for the B-latency
+  tolerance (robot-main 556 of 796 cycles at 2,048-byte bursts; robot-min 218 of 258 and
+  343 of 433) and robot-min's saturation at 100-cycle B (0.752 / 0.945): each write holds its slot
+  about 20 cycles longer than the B latency (the record's W and the B path), which the
+  bound leaves out.
+- `make contain` (50 seeds) ran on the RTL before the review fixes and was not rerun;
+  `make test`'s six seeds ran on the release RTL.
+- Not built: keeping a claimed descriptor's address and length outside the four prefetch
+  slots, which would let the FIFO absorb longer bursts of short packets (about 6 packets
+  of 64 bytes per channel today; the steady-state smallest packet is set by the write
+  slots either way).
+- A stray B that arrives after a write's AW and WLAST cannot be told from that write's
+  own B: it is taken in its place, and the real B then counts as stray.
 - The completion unit's packet-info store holds 2 x write-slots packets per channel; the
   bound is asserted (`a_pkt_no_overflow`), not proven.
 - WRR weights are exact only while write slots or W are the bottleneck: other channels
   get grants out of turn while the owner refills its two-cycle sizing pipeline, so a
   single channel with bursts under three beats cannot fill W by itself.
-- The Wishbone slave is pipelined, but the testbench's cocotbext-wishbone
-  `WishboneMaster` (the served package nearest to a pipelined master) waits for each ACK
-  before the next STB, so back-to-back requests are not exercised.
-- Not exercised by any test: IRQ_COUNT or IRQ_TIME changed mid-count; counter wrap.
-- PROTO, KEEP and NO_TLAST also count packets that were dropped (no descriptor or not
-  running); the specification does not say either way, and model and RTL agree on this
-  reading.
+- `fdm_hs_sync`'s concurrent assertions miss a launch in the capture edge itself, which
+  its formal proof covers.
