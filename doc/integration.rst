@@ -102,18 +102,29 @@ undefined.
 Area and timing
 ---------------
 
-Measured by the make targets, from the committed RTL and SDC:
+Measured by the make targets (the README gives the commit of each figure):
 
-* ``make synth``: robot-main, stock OpenROAD flow synthesis for ASAP7, then OpenSTA at
-  the slow corner before placement (ideal clocks, no wire load);
-* ``make -f syn/pnr.mk`` (make pnr): robot-min through placement, routing and timing at the
-  slow and fast corners.
+* ``make synth``: both configurations, stock OpenROAD flow synthesis for ASAP7, then
+  OpenSTA at the slow corner before placement (ideal clocks, no wire load);
+* ``make pnr``: robot-min through placement, clock trees, routing and timing with
+  extracted parasitics, setup at the slow corner and hold at the fast corner;
+* ``make -f syn/pnr.mk place-main``: robot-main through placement only (a routed design
+  of its size needs more memory than the machines it was built on), timed from
+  placement parasitics before clock-tree synthesis.
 
-============================== ============ ============
-figure                         robot-main   robot-min
-============================== ============ ============
-cells / area                   to be filled to be filled
-worst setup slack, per clock   to be filled to be filled
-worst hold slack               --           to be filled
-routed, DRC clean              --           to be filled
-============================== ============ ============
+The fakeregfile macro has one Liberty corner, used at both.
+
+=============================== ========================== ==========================
+figure                          robot-main                 robot-min
+=============================== ========================== ==========================
+cells / area after synthesis    184,188 / 37,220 um^2      56,960 / 8,956 um^2
+aclk setup slack, synthesis     +0.719 ns                  +0.829 ns
+aclk setup slack, placed        +0.701 ns                  --
+aclk setup slack, routed        --                         +0.648 ns
+hold slack, routed, fast corner --                         +0.014 ns
+routed: DRC / antenna / open    --                         0 / 0 / 0
+instances / utilisation, placed 194,242 / 40.5 %           62,555 / 43.4 % (routed)
+=============================== ========================== ==========================
+
+The routed robot-min figures are of the RTL before this release's review fixes; the
+release RTL was synthesized and timed again (robot-min aclk +0.829 ns) but not laid out.

@@ -1115,8 +1115,8 @@ take ``fdm_pkg``'s named assignment patterns). The netlist is remade by
 item            as run
 =============== =========================================================================
 netlist         ``build/syn/min/orfs/results/asap7/fdm_min/base/1_2_yosys.v``: ORFS
-                synthesis of ``fdm_top_min`` with ``FDM_ASAP7_MACROS``, 55,489 cells,
-                11,315 flops, 2 ``fakeregfile_128x64``
+                synthesis of ``fdm_top_min`` with ``FDM_ASAP7_MACROS``, 56,960 cells,
+                2 ``fakeregfile_128x64``
 cell models     the platform's RVT Verilog models (AO, INVBUF, OA, SEQ, SIMPLE) and
                 ``empty.v``, read where ORFS installs them
 macro model     ``dv/gl/fakeregfile_128x64.v``, written from the macro's Liberty view:
@@ -1139,8 +1139,8 @@ reset only from its next edge, so ``FdmEnv`` holds the stream sources and the AX
 idle until the release.
 
 Result: pass; every control output known at and after the release, and no X on any
-AXI or Wishbone output in the window. 9.6 us simulated in 212 s, Icarus build 8 s,
-``make gl`` 3 min 41 s on one core (a machine shared with a layout run).
+AXI or Wishbone output in the window. 9.6 us simulated in 213 s, Icarus build 6 s,
+on one core (a machine shared with a layout run).
 
 Seen to fail: the reset taken off ``fdm_desc``'s ``ar_valid_q`` in a scratch copy of the
 RTL and resynthesized (the X check: ``m_axi_arvalid`` X at the release); WDATA bit 5
