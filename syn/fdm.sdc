@@ -16,13 +16,25 @@ for {set i 0} {$i < $num_ch} {incr i} {
   lappend sclks s_clk$i
 }
 
-# Every port is timed against its own domain's clock, 30 % of the period each side.
+# Every port is timed against its own domain's clock: 30 % of the period each side for
+# setup; for hold, a DFFHQNx1 of the neighbouring block at the fast corner as the source
+# (clock-to-Q 32 ps and up) and as the sink (hold time up to 40 ps for slews to 80 ps).
+set in_min   30
+set out_min -40
+# A BUFx2 drives each input but the clocks; each output drives 4 fF (ASAP7 Liberty unit),
+# a few gate inputs over some tens of um of wire.
+set drive_cell BUFx2_ASAP7_75t_R
+set out_load   4
 proc fdm_io_delays {clk period dir ports} {
   set delay [expr {$period * $::io_pct}]
   if {$dir eq "in"} {
-    set_input_delay $delay -clock $clk $ports
+    set_input_delay -max $delay -clock $clk $ports
+    set_input_delay -min $::in_min -clock $clk $ports
+    set_driving_cell -lib_cell $::drive_cell -pin Y $ports
   } else {
-    set_output_delay $delay -clock $clk $ports
+    set_output_delay -max $delay -clock $clk $ports
+    set_output_delay -min $::out_min -clock $clk $ports
+    set_load $::out_load $ports
   }
 }
 
@@ -84,10 +96,9 @@ foreach src $all_clks {
   }
 }
 
-# s_rstn[i] also feeds the control domain's level synchronizer straight from the port
-# (the other levels start at a synchronizer's flop and fall under the bounds above).
-# There the bound is for the on-chip wire, so the port's own input delay is added to it;
-# the loop covers every reset port, and finds no path where there is none.
+# A reset port that feeds another domain's level synchronizer straight from the pin is
+# bounded for the on-chip wire, so the port's own input delay is added to it. The loop
+# covers every reset port, and finds no path where there is none.
 set reset_clks [dict create aresetn aclk wb_rstn wb_clk]
 for {set i 0} {$i < $num_ch} {incr i} { dict set reset_clks "s_rstn\[$i\]" s_clk$i }
 dict for {port src} $reset_clks {

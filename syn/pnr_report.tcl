@@ -1,5 +1,5 @@
-# Sign-off figures of a layout: setup at the slow corner, hold at the fast corner,
-# recovery/removal, crossings, area and typical power, and for the routed design DRC,
+# Sign-off figures of a layout: setup, hold, crossings and recovery/removal at the slow
+# and the fast corner, area and typical power, and for the routed design DRC,
 # antennas and routing. Runs in openroad under the flow's environment; one PNR line each.
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
@@ -82,19 +82,20 @@ if {$stage eq "6_final"} {
   line "PNR parasitics unannotated_drivers=$unannotated of_them_s_clk_tree=$clk_unannotated"
 }
 
-set groups {}
+# Every check at both corners; a group a check expects and finds empty is an error.
+set clk_groups {}
 foreach clk [all_clocks] {
-  lappend groups [get_name $clk]
+  lappend clk_groups [get_name $clk]
 }
-set checks [list setup WC max hold BC min]
+# Hold has no "path delay" group: the crossing bounds are max delays only, so a
+# crossing's hold is timed in its capture clock's group.
+set expected [dict create setup [concat $clk_groups [list "path delay"]] hold $clk_groups]
+set checks [list setup WC max setup BC max hold WC min hold BC min]
 foreach {check corner delay} $checks {
-  foreach group [concat $groups [list "path delay"]] {
+  foreach group [dict get $expected $check] {
     set figures [group_figures $group $corner $delay]
     if {$figures eq {}} {
-      if {$check eq "setup"} {
-        error "no $check paths in group '$group' at corner $corner"
-      }
-      continue
+      error "no $check paths in group '$group' at corner $corner"
     }
     lassign $figures wns tns failing start end
     set name [expr {$group eq "path delay" ? "crossings" : $group}]
@@ -107,10 +108,10 @@ foreach {check corner delay} $checks {
 }
 
 # Recovery and removal on the asynchronous resets.
-foreach {check corner delay} {recovery WC max removal BC min} {
+foreach {check corner delay} {recovery WC max recovery BC max removal WC min removal BC min} {
   set figures [group_figures "asynchronous" $corner $delay]
   if {$figures eq {}} {
-    error "no $check checks: the asynchronous group is empty"
+    error "no $check checks at corner $corner: the asynchronous group is empty"
   }
   lassign $figures wns tns failing start end
   line [format "PNR %s corner=%s wns=%s tns=%s failing=%d worst=%s->%s" \
