@@ -90,7 +90,9 @@ the next token's index, from fdm_desc ``posted``), ``s_runt_min``, ``s_idle_gap`
 from the core through a handshake snapshot. ``s_flush`` is
 high while the stream half of the FIFO is being flushed for a soft reset; the
 ingress then discards the open packet to its end (framing kept) and sends no
-``pk_*`` beats for it. The ingress also discards the open packet after its
+``pk_*`` beats for it. A first beat held by the stall policy is not yet open: it
+waits through the flush and starts a packet after the next enable, or is dropped
+whole once the policy is drop. The ingress also discards the open packet after its
 block reset ``s_blk_rst_n`` (the FIFO write half restarts at zero).
 
 Packet FIFO core side (aclk, per channel)

@@ -144,9 +144,12 @@ accepted; the core sees it with the next control snapshot, a handshake transfer 
 ``aclk`` (latest value wins, all of one channel's fields together, so a new TAIL never
 arrives with an old ring base). STATUS, HEAD, ERR_INDEX and GLB_ERR are snapshots from
 ``aclk``, and the counters from each ``s_clk``, resampled continuously: a read returns
-a value a few cycles of both clocks old. The transfer latency is not a specified or
-measured figure, so software polls for the state it waits for and never counts cycles.
+a value a few cycles of both clocks old, so software polls for the state it waits for
+and never counts cycles.
 
+* The ingress applies a CTRL write (stall or drop policy, run state) within 3
+  ``wb_clk`` + 10 ``aclk`` + 6 ``s_clk`` cycles of its ACK; a packet whose first beat
+  is accepted earlier may see the old policy.
 * The ring base and size are taken when the channel starts; RUNT_MIN at a packet's first
   beat (``unit_pkt::runt_min_idle_gap_changes``).
 * After a TAIL write the descriptor fetch starts once the snapshot arrives; the

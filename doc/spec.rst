@@ -213,7 +213,8 @@ equals HEAD.
 
 AXI master usage: AWID/ARID = channel, INCR, AxSIZE = bus width, AxLOCK, AxCACHE,
 AxPROT, AxQOS = 0; BREADY and RREADY are always high (R space is reserved before
-AR). Every output port, TREADY included, is a flop.
+AR). W may lead its AW while AWREADY is low; AWVALID never waits for WREADY. Every
+output port, TREADY included, is a flop.
 
 Clock domains and crossings
 ---------------------------
@@ -384,8 +385,8 @@ block writes the completion record over it.
 ======= ====================================== ======================================
 bytes   descriptor (software)                  completion record (block)
 ======= ====================================== ======================================
-0-7     buffer address; bits at and above      time stamp sampled at the packet's
-        the AXI address width must be 0        first beat
+0-7     buffer address; bits at and above      ``s_ts[i]`` in the cycle of the first
+        the AXI address width must be 0        beat's TVALID and TREADY handshake
 8-11    buffer length, bytes                   bytes written (after truncation)
 12-15   bit 31 OWN = 1; other bits ignored     bit 31 OWN = 0, bit 30 DONE = 1,
                                                bits 3:0 ingress flags, others 0
@@ -448,7 +449,9 @@ pipeline and descriptor reads are empty and ``wb_up``/``s_up[i]`` are high; then
 ``ch_flush`` until both FIFO halves acknowledge with every crossing pointer at
 zero. Slots, tokens, status, indices and HEAD are cleared, the echo is set and the
 channel is DISABLED; counters, cause and ERR_INDEX are kept. The channel restarts
-only after the control domain has cleared enable.
+only after the control domain has cleared enable. A first beat held by the stall
+policy is not yet open: it waits through a CTRL soft reset and starts a packet after
+the next enable, or is dropped whole once the policy is drop.
 
 Halt causes
 ~~~~~~~~~~~
@@ -491,7 +494,9 @@ bit  flag      set when
 0    PROTO     TVALID falls, or TDATA, TKEEP or TLAST change, while TVALID is high
                and TREADY low; between packets it goes to the next packet
 1    KEEP      a non-final beat has empty or non-contiguous TKEEP, or a final
-               beat non-contiguous TKEEP (an empty final beat just ends the packet)
+               beat non-contiguous TKEEP (an empty final beat just ends the packet);
+               contiguous: one run of ones, in any lanes; the kept bytes are the
+               data, in lane order
 2    TRUNC     more bytes than the buffer; the rest is discarded to TLAST
 3    NO_TLAST  TVALID low for IDLE_GAP stream cycles inside a packet; the packet is
                closed and the next beat starts a new one
@@ -502,7 +507,8 @@ DROP_BEHIND when a packet starts RUNNING with no token while descriptors are pos
 beyond the tokens sent (TAIL differs from the index of the next token, as ``fdm_desc``
 last reported it, and no rejected descriptor has stopped the fetch); DROP_NODESC when
 it starts with no token and none posted, or the channel not RUNNING. DROP_RUNT when a packet ends before its commit point (rewound,
-token kept, no record). The posted bit crosses in the core-to-stream control snapshot,
+token kept, no record); a packet without a token counts only its drop (DROP_NODESC or
+DROP_BEHIND), whatever its length. The posted bit crosses in the core-to-stream control snapshot,
 so it lags TAIL writes and token sends by a transfer: a drop within that window may
 count in either.
 
@@ -1179,12 +1185,15 @@ Departures from the architecture plan
        maximum is measured by ``top_bench::throughput``.
    * - Wishbone STALL is high only in reset and the cycle after it, not while a
        snapshot transfer is busy; every accepted STB is answered in the next cycle
-       (``fdm_wb``).
+       (``fdm_wb``). STALL falls at the seventh ``wb_clk`` edge after ``wb_rstn`` rises.
      - Snapshots are resampled continuously from the register flops (latest wins), so
        no access waits for a transfer; a read returns the latest snapshot.
    * - The WRR arbiter grants other requesters out of turn while the turn owner refills
        its sizing pipeline (two cycles after each grant); an owner with no request
-       passes the turn (``fdm_burst_arb``).
+       passes the turn (``fdm_burst_arb``). Weights set the shares while write slots or
+       W are the bottleneck and bursts are two beats or longer; with one-beat bursts
+       (one-beat MAX_BURST or packets) grants out of turn take most freed slots and
+       shares tend toward equal.
      - Sizing is two registered stages, so a channel cannot request in the cycles after
        its grant; without fill grants W would idle. WEIGHT still sets the turn length.
    * - In HALTED, records are still written for packets whose data all returned OKAY

@@ -178,8 +178,10 @@ One line each: what, and why it stands.
   own B: it is taken in its place, and the real B then counts as stray.
 - The completion unit's packet-info store holds 2 x write-slots packets per channel; the
   bound is asserted (`a_pkt_no_overflow`), not proven.
-- WRR weights are exact only while write slots or W are the bottleneck: other channels
-  get grants out of turn while the owner refills its two-cycle sizing pipeline, so a
-  single channel with bursts under three beats cannot fill W by itself.
+- WRR weights set the shares while write slots or W are the bottleneck and bursts are
+  two beats or longer; with one-beat bursts (one-beat MAX_BURST or packets) grants out of
+  turn take most freed slots and shares tend toward equal. Other channels get grants out
+  of turn while the owner refills its two-cycle sizing pipeline, so a single channel with
+  bursts under three beats cannot fill W by itself.
 - `fdm_hs_sync`'s concurrent assertions miss a launch in the capture edge itself, which
   its formal proof covers.
