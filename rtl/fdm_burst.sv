@@ -157,6 +157,64 @@ module fdm_burst
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // W backlog cap: data is granted only while fewer than WAheadBeats W beats, data and
+  // records, are granted and not yet handshaken on W, so the memory never holds more than
+  // this backlog's AWs ahead of a record's. The compare is on the owed count alone, not
+  // count plus burst, so a long burst is never held off. The count includes the grant of
+  // the cycle: a sum per channel from flops beside the arbiter, of which the grant only
+  // selects one. The W handshake is registered, keeping w_ready_i off the grant path; the
+  // cap sees that beat a cycle late, which only holds data back a cycle longer.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WAheadBeats = Cfg.WAheadBeats;
+  localparam int unsigned MaxBurstBeats = max_burst_limit(DataBits, Cfg.FifoBytes) / BeatBytes;
+  // Under the cap before the last data grant, that burst, records in the other slots.
+  localparam int unsigned OwedMax = WAheadBeats - 1 + MaxBurstBeats + (Cfg.WrSlots - 1) * RecBeats;
+  localparam int unsigned OwedBits = $clog2(OwedMax + 1);
+
+  logic [OwedBits-1:0]               w_owed_q;  // w_owed before the registered handshake
+  logic [OwedBits-1:0]               w_owed;  // W beats granted, not yet handshaken
+  logic [OwedBits-1:0]               w_owed_d;
+  logic                              w_fire_q;
+  logic                              cap_ok_q;  // fewer than WAheadBeats owed
+  logic                              cap_ok_d;
+  logic [   NumCh-1:0][OwedBits-1:0] owed_if_ch;  // after a grant to channel c
+  logic [   NumCh-1:0]               under_if_ch;
+  logic [OwedBits-1:0]               owed_if_rec;
+
+  assign w_owed      = w_owed_q - OwedBits'(w_fire_q);
+  assign owed_if_rec = w_owed + OwedBits'(RecBeats);
+
+  for (genvar c = 0; c < NumCh; c++) begin : gen_owed
+    assign owed_if_ch[c]  = w_owed + OwedBits'(ch_beats[c]);
+    assign under_if_ch[c] = owed_if_ch[c] < OwedBits'(WAheadBeats);
+  end
+
+  always_comb begin
+    if (rec_grant) begin
+      w_owed_d = owed_if_rec;
+      cap_ok_d = owed_if_rec < OwedBits'(WAheadBeats);
+    end else if (data_grant) begin
+      w_owed_d = owed_if_ch[gnt_ch];
+      cap_ok_d = under_if_ch[gnt_ch];
+    end else begin
+      w_owed_d = w_owed;
+      cap_ok_d = w_owed < OwedBits'(WAheadBeats);
+    end
+  end
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) begin
+      w_owed_q <= '0;
+      w_fire_q <= 1'b0;
+      cap_ok_q <= 1'b1;
+    end else begin
+      w_owed_q <= w_owed_d;
+      w_fire_q <= w_valid_o && w_ready_i;
+      cap_ok_q <= cap_ok_d;
+    end
+  end
+
   // Records go first; data waits for a cycle without a record grant.
   fdm_burst_arb #(
       .NumCh     (NumCh),
@@ -164,7 +222,7 @@ module fdm_burst
   ) u_arb (
       .aclk_i     (aclk_i),
       .a_rst_ni   (a_rst_ni),
-      .en_i       (data_ok_q && !rec_grant),
+      .en_i       (data_ok_q && cap_ok_q && !rec_grant),
       .req_i      (req),
       .weight_i   (weight_i),
       .gnt_o      (gnt),
@@ -409,6 +467,34 @@ module fdm_burst
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     int'(slot_free_i) + int'(slot_release_i) <= int'(used_q));
 
+  // W backlog cap: the count is exact (granted beats, by AWLEN, minus W handshakes),
+  // within its bound, and data is granted only under the cap.
+  int unsigned chk_owed_q;
+
+  always_ff @(posedge aclk_i or negedge a_rst_ni) begin
+    if (!a_rst_ni) chk_owed_q <= 0;
+    else chk_owed_q <= chk_owed_q + (any_grant ? int'(grant_aw.len) + 1 : 0) - int'(w_fire);
+  end
+
+  a_owed_exact :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) int'(w_owed) == chk_owed_q);
+  a_owed_max :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    int'(w_owed_q) <= OwedMax && w_owed_q >= OwedBits'(w_fire_q));
+  a_owed_none :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) chk_len_empty |-> chk_owed_q == 0);
+  a_data_under_cap :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    data_grant |-> cap_ok_q && chk_owed_q < WAheadBeats);
+  a_burst_max :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    data_grant |-> ch_beats[gnt_ch] != '0 && int'(ch_beats[gnt_ch]) <= MaxBurstBeats);
+
+  c_cap_closed_req :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni) (req != '0) && data_ok_q && !cap_ok_q);
+  c_cap_long_burst :
+  cover property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    data_grant && int'(ch_beats[gnt_ch]) > WAheadBeats);
   c_hand_data_waits :
   cover property (@(posedge aclk_i) disable iff (!a_rst_ni) slot_hand_i && (req != '0) && !data_ok_q);
   c_full_rec_granted :

@@ -7,13 +7,16 @@ package fdm_pkg;
   // Configuration
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    int unsigned NumCh;      // channels (stream ports)
-    int unsigned DataBits;   // AXI data width = packet FIFO row width
-    int unsigned AddrBits;   // AXI address width
-    int unsigned FifoBytes;  // packet FIFO per channel
-    int unsigned WrSlots;    // writes in flight, data and completion together
-    int unsigned Prefetch;   // descriptor slots per channel
-    int unsigned IdBits;     // AXI ID width (ID = channel)
+    int unsigned NumCh;        // channels (stream ports)
+    int unsigned DataBits;     // AXI data width = packet FIFO row width
+    int unsigned AddrBits;     // AXI address width
+    int unsigned FifoBytes;    // packet FIFO per channel
+    int unsigned WrSlots;      // writes in flight, data and completion together
+    int unsigned Prefetch;     // descriptor slots per channel
+    int unsigned IdBits;       // AXI ID width (ID = channel)
+    // Data is granted only while fewer W beats than this are granted and not yet sent,
+    // so few AWs queue ahead of a record's; at least 8 keeps W streaming.
+    int unsigned WAheadBeats;
   } fdm_cfg_t;
 
   localparam fdm_cfg_t CfgMain = '{
@@ -23,7 +26,8 @@ package fdm_pkg;
       FifoBytes: 4096,
       WrSlots: 16,
       Prefetch: 4,
-      IdBits: 3
+      IdBits: 3,
+      WAheadBeats: 16
   };
 
   localparam fdm_cfg_t CfgMin = '{
@@ -33,7 +37,8 @@ package fdm_pkg;
       FifoBytes: 1024,
       WrSlots: 4,
       Prefetch: 4,
-      IdBits: 1
+      IdBits: 1,
+      WAheadBeats: 16
   };
 
   // Units derive their sizes from Cfg as localparams:
