@@ -166,7 +166,8 @@ the packet for its completion record.
 
 Write slots, fdm_cpl -> fdm_burst, all registered. fdm_burst owns the count:
 +1 per data grant, minus ``slot_free`` and ``slot_release``; data is granted while the
-count is below WrSlots, records whatever it is.
+count is below WrSlots and the W backlog is under its cap (block specification,
+Packet path in brief), records whatever either is.
 
 ================ ============================================================
 slot_free        pulse per B that retires a write and frees its slot

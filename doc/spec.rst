@@ -78,6 +78,7 @@ AXI ID width (ID = channel)    3                            1
 packet FIFO per channel        4 KiB, 256 rows              1 KiB, 128 rows
 writes in flight               16                           4
 descriptors prefetched         4 per channel                4 per channel
+W backlog cap ``WAheadBeats``  16 beats                     16 beats
 descriptor read                1 beat                       2 beats
 completion record write        1 beat                       2 beats, low half first
 MAX_BURST limit                2048 bytes                   512 bytes
@@ -95,11 +96,12 @@ edge falls in the read clock cycle ending at the read edge.
 
 MAX_BURST resets to 256 bytes. Longer bursts tolerate a slower memory (``make bench``,
 robot-main, 1,500-byte packets at full rate: 213 cycles of B latency at 256 bytes, 431
-at 1,024, 548 at 2,048), but a record's AW queues behind the data AWs granted before it,
-so when the memory holds AWREADY low the record waits for whole long bursts (2,048
-bytes: records up to 91 cycles after their last B at the target load, past the 64-cycle
-target). 256 bytes keeps the record latency target with margin and still tolerates twice
-the specified 100-cycle B latency; software with a slower memory raises MAX_BURST.
+at 1,024, 548 at 2,048), but a record's AW still follows the AWs granted before it:
+when eight or more records follow one data burst into a memory that holds AWREADY low
+with 8 AWs waiting for W, the last record waits for that whole burst (*Record latency*
+in `Packet path in brief`_), which above 256 bytes can pass the 64-cycle target. 256
+bytes keeps the target (at most 51 cycles) and still tolerates twice the specified
+100-cycle B latency; software with a slower memory raises MAX_BURST.
 
 Units
 -----
@@ -200,6 +202,30 @@ waits for a slot, whatever data took meanwhile; the record's B frees it. A recor
 dropped because its channel starts DRAINING frees its slot (``slot_release``, a
 registered count). Records are granted ahead of data. WSTRB is the first-beat mask
 AND the last-beat mask, the last also clamped to the buffer end.
+
+*W backlog.* ``w_owed`` counts the W beats granted, data and records, and not yet
+handshaken on W; a grant counts in its own cycle (a sum per channel beside the
+arbiter, selected by the grant), a W handshake a cycle later (registered, so WREADY
+is not on the grant path). Data is granted only while ``w_owed`` < ``WAheadBeats``
+(``fdm_cfg_t``, 16 on both configurations); the compare leaves out the burst being
+granted, so a burst longer than the cap still goes once the count is under it.
+Records ignore the cap. W never idles for it: the cap reopens with at least 14 beats
+still owed, and the next grant's first beat is on W 6 cycles later. Grants, AWs, W
+bursts and tags keep one order.
+
+*Record latency.* From a packet's last data B to its record's AWVALID, with WREADY
+high and a memory that takes an AW while fewer than 8 of its AWs wait for their last
+W beat:
+
+``L <= 4 + 5 + (WAheadBeats - 1) + 3 = 27`` cycles, plus MAX_BURST in beats when 8 or
+more records follow one data burst, plus 1 (robot-min 2) per record ahead beyond 7.
+
+4 is the B to the record grant, 5 a grant to its first W beat, ``WAheadBeats - 1`` the
+beats owed ahead of the last data grant, 3 the AW register and the memory's accept.
+robot-main at 256 bytes: 27, 43 with 8 records behind one burst, 51 with 15 records
+ahead; at 2,048 bytes up to 163. robot-min's 4 write slots never fill such a memory,
+so the cap takes no part in its latency. Under WREADY back-pressure the beat terms
+stretch by the inverse of the W acceptance rate.
 
 *Completion.* All writes of a channel share its AWID, so its Bs pop its tag FIFO in
 order. A tag enters at the grant, before its AW and W go out, so a B is taken only
@@ -826,6 +852,8 @@ cover point                         unit               event                    
 ``c_full_rec_granted``              fdm_burst          data refused at full count, record granted  exists
 ``c_slots_all_used``                fdm_burst          ``used = WrSlots``                          exists
 ``c_hand_data_waits``               fdm_burst          B hands its slot while data waits for one   exists
+``c_cap_closed_req``                fdm_burst          data waits for the W backlog, slots free    exists
+``c_cap_long_burst``                fdm_burst          data burst longer than ``WAheadBeats``      exists
 ``c_release_many``                  fdm_cpl            several handed slots released in one cycle  exists
 ``c_fill_grant``                    fdm_burst_arb      grant outside the turn while owner refills  exists
 ``c_poison_enter``                  fdm_desc           reject or R error enters a slot             exists
