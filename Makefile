@@ -86,7 +86,8 @@ cover:
 	  $(foreach cfg,$(COV_CFGS),$(cfg)=$(BUILD)/cov_$(cfg).dat)
 
 # Outside CI: containment over CONTAIN_SEEDS ("a-b" or "a,b,c") per configuration, and
-# the limit sweeps of dv/tests/bench_limits.py; each prints BENCH lines.
+# the limit sweeps of dv/tests/bench_limits.py with the record latency at unaligned
+# buffers; each prints BENCH lines.
 CONTAIN_SEEDS ?= 9201-9250
 SIM_EXTRA = PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA \
 	  -n $(TEST_JOBS) dv/tests/sim_extra.py

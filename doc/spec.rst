@@ -710,8 +710,11 @@ lists tests; it records no results.
        B: no stall cycle (TVALID high, TREADY low), drop or truncation; model match
      - ``top_bench::throughput``
    * - every record matched to its packet; record AWVALID 1..64 cycles after the
-       packet's last data B
-     - ``top_bench::throughput``, ``latency``, ``latency_awready_backpressure``
+       packet's last data B; also at the throughput load with 2,048-byte buffers at random
+       4-byte-aligned addresses and a memory that takes an AW only while fewer than 8 wait
+       for their last W beat
+     - ``top_bench::throughput``, ``throughput_unaligned``, ``latency``,
+       ``latency_awready_backpressure``
    * - ``wb_rstn`` under traffic with the master checked; ``aresetn`` during a Wishbone cycle (R4)
      - ``top_reset::control_reset_under_traffic``, ``block_reset_during_wishbone_cycle``
    * - ``s_rstn[i]`` under traffic at the top level; other channels lose nothing (R3)
@@ -795,7 +798,8 @@ twice, the RTL's own W count check relaxed
 ==================================================== ================================== ===============================
 
 ``make contain`` (``CONTAIN_SEEDS``, default 50 seeds, five per simulation) and
-``make bench`` (limit sweeps, ``dv/tests/bench_limits.py``, one simulation per point)
+``make bench`` (limit sweeps, ``dv/tests/bench_limits.py``, one simulation per point;
+record latency with those buffers and that memory at MAX_BURST reset, 1 KiB and largest)
 run outside CI through ``dv/tests/sim_extra.py``. Coverage is in `Coverage`_, the formal
 proofs in `Formal proofs`_, the mutant table in its own chapter, the synthesized netlist's
 run in `Gate level`_.

@@ -29,18 +29,23 @@ async def send_all(env, ch, packets):
 
 
 async def full_rate_run(dut, seed, length, packets, b_latency=100, max_burst=None,
-                        stall=False, s_clk_ns=S_CLK_NS):
-    """Post `packets` beat-aligned buffers per channel, wait for the prefetch, then stream
-    them back to back. Returns the env after the streams went idle; figures() reads it."""
+                        stall=False, s_clk_ns=S_CLK_NS, buffer_bytes=None, aw_backlog=None):
+    """Post `packets` buffers per channel, wait for the prefetch, then stream the packets
+    back to back. Buffers are beat-aligned and as long as the packets, or with buffer_bytes
+    that long at random 4-byte-aligned addresses. aw_backlog: the memory's AW limit
+    (FdmMemory.set_aw_backlog). Returns the env after the streams went idle."""
     env = FdmEnv(dut, test_seed(seed), s_clk={ch: s_clk_ns for ch in range(8)},
-                 mem_args={"b_latency": (b_latency, b_latency)}, bus_log=True,
-                 max_cycles=20_000_000)
+                 mem_args={"b_latency": (b_latency, b_latency), "aw_backlog": aw_backlog},
+                 bus_log=True, max_cycles=20_000_000)
     await env.start()
     cfg, rng = env.cfg, env.rng
     ring_log2 = max(2, (packets - 1).bit_length())
     for ch in range(cfg.num_ch):
         await env.setup_channel(ch, ring_log2=ring_log2, stall=stall, max_burst=max_burst)
-        await env.post_buffers(ch, [(length + 3) & ~3] * packets)
+        if buffer_bytes is None:
+            await env.post_buffers(ch, [(length + 3) & ~3] * packets)
+        else:   # any offset within a 4 KiB page, so bursts split anywhere
+            await env.post_buffers(ch, [buffer_bytes] * packets, range(0, 4096, 4), align=4)
     await Timer(FETCH_NS, unit="ns")
     tasks = [cocotb.start_soon(send_all(env, ch, [rng.randbytes(length) for _ in range(packets)]))
              for ch in range(cfg.num_ch)]

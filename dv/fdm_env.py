@@ -227,7 +227,8 @@ class FdmEnv:
     """One DUT instance with its model. s_clk maps a channel to a period in ns, or to a
     (lo, hi) pair for a randomized period; bad_channels get a BadStreamSource. mem_args:
     b_latency, r_latency as (min, max) aclk cycles; aw_stall, w_stall, ar_stall as the
-    probability READY is held low in a cycle."""
+    probability READY is held low in a cycle; aw_backlog as the number of accepted AWs
+    waiting for their last W beat at which AWREADY goes low (FdmMemory.set_aw_backlog)."""
 
     def __init__(self, dut, seed, s_clk=None, bad_channels=(), mem_args=None,
                  max_cycles=400_000, bus_log=False):
@@ -301,6 +302,7 @@ class FdmEnv:
         self.mem.set_latency(b=args.get("b_latency"), r=args.get("r_latency"))
         self.mem.set_backpressure(aw=args.get("aw_stall", 0.0), w=args.get("w_stall", 0.0),
                                   ar=args.get("ar_stall", 0.0))
+        self.mem.set_aw_backlog(args.get("aw_backlog"))
         self.mem.set_allowed(self.model.allowed_ranges)
         self.bus = RegBus(dut, dut.wb_clk)
         for ch in range(self.cfg.num_ch):
@@ -504,11 +506,11 @@ class FdmEnv:
     async def write_tail(self, ch):
         await self.ch_write(ch, "TAIL", self.tail[ch])
 
-    async def post_buffers(self, ch, lengths, offsets=(0,)):
+    async def post_buffers(self, ch, lengths, offsets=(0,), align=16):
         """Allocate and post one buffer per length, then move TAIL once."""
         addrs = []
         for length in lengths:
-            addr = self.alloc(length, self.rng.choice(offsets))
+            addr = self.alloc(length, self.rng.choice(offsets), align)
             self.post(ch, addr, length)
             addrs.append(addr)
         await self.write_tail(ch)

@@ -93,6 +93,32 @@ class _Delay:
             self.out.send_nowait(item)
 
 
+class _GatedReady:
+    """Stands in for AWREADY in AxiRam's AW sink: the sink's own ready (queue room, pauses)
+    reaches the pin only while the memory's W backlog is under its limit."""
+
+    def __init__(self, pin):
+        self.pin = pin
+        self.want = 0
+        self.open = True
+
+    @property
+    def value(self):
+        return self.pin.value
+
+    @value.setter
+    def value(self, value):
+        self.want = int(value)
+        self.drive()
+
+    def setimmediatevalue(self, value):
+        self.want = int(value)
+        self.pin.setimmediatevalue(int(self.want and self.open))
+
+    def drive(self):
+        self.pin.value = int(self.want and self.open)
+
+
 class _RInterleave:
     """Optional stage after the R delay: holds whole read bursts and sends the beats of
     two IDs' bursts alternately (a0 b0 a1 b1 ...); a burst with no partner of another ID
@@ -159,6 +185,8 @@ class FdmMemory:
       aw_log  {cycle_valid, cycle, id, addr, len, w_first, w_last}
       b_log   {cycle, id, resp, aw}   aw: index into aw_log answered (same-ID order)
       ar_log  {cycle_valid, cycle, id, addr, len}
+    aw_backlog (set_aw_backlog): AWREADY is high only while fewer than that many accepted
+    AWs wait for their last W beat, as a memory with an AW queue that W drains does.
     Counters: max_in_flight (AW handshakes minus B handshakes), w_beats, w_stall (WVALID
     and not WREADY), w_bubble (no WVALID while an accepted AW still owes W beats).
     violations: list of strings; outside: bytes written outside allowed ranges;
@@ -200,6 +228,8 @@ class FdmMemory:
         self._allowed = None
         self._allowed_lo = []
         self._allowed_hi = []
+        self.aw_backlog = None
+        self._aw_gate = None
 
         self.cycle = 0
         self.aw_log = []
@@ -210,6 +240,7 @@ class FdmMemory:
         self.outside_log = []   # (cycle, lo, hi, awid) of writes not inside allowed ranges
         self.written = []       # (lo, hi) of every strobed run, for a final check
         self.max_in_flight = 0
+        self.max_aw_backlog = 0   # most accepted AWs waiting for their last W, this AW counted
         self.in_flight = 0
         self.w_beats = 0
         self.w_stall = 0
@@ -236,6 +267,20 @@ class FdmMemory:
             else:
                 channel.clear_pause_generator()
                 channel.pause = False
+
+    def set_aw_backlog(self, limit):
+        """Accept an AW only while fewer than `limit` accepted AWs wait for their last W
+        beat (None: only AxiRam's queue of 8 bursts not yet started limits AW; it does not
+        count the burst being written, so 9 can wait)."""
+        self.aw_backlog = limit
+        if limit is not None and self._aw_gate is None:
+            self._aw_gate = _GatedReady(self.sig["awready"])
+            cocotb.start_soon(self._install_aw_gate())
+
+    async def _install_aw_gate(self):
+        # after a clock edge: AxiRam's READY monitor has armed its RisingEdge on the pin
+        await RisingEdge(self.clock)
+        self.ram.write_if.aw_channel.ready = self._aw_gate
 
     def hold_reset(self, held):
         """Keep AxiRam's channels idle while held. AxiRam sees aresetn only from its next
@@ -525,6 +570,7 @@ class FdmMemory:
                     self.aw_log.append(entry)
                     self._aw_since_reset.append(entry)
                     self._w_owed.append([entry, 0])
+                    self.max_aw_backlog = max(self.max_aw_backlog, len(self._w_owed))
                     self.in_flight += 1
                     self.max_in_flight = max(self.max_in_flight, self.in_flight)
                     while self._w_early and self._w_owed:
@@ -556,6 +602,10 @@ class FdmMemory:
                     self._w_hold = None
                 if self._w_owed:
                     self.w_bubble += 1
+
+            if self._aw_gate is not None:   # backlog after this edge sets AWREADY for the next
+                self._aw_gate.open = len(self._w_owed) < self.aw_backlog
+                self._aw_gate.drive()
 
             if b_hs:
                 bid = _int(s["bid"].value)

@@ -18,7 +18,9 @@ async def point(dut):
     env = await full_rate_run(dut, args.get("seed", 7801), length, packets,
                               b_latency=args.get("b_latency", 100),
                               max_burst=args.get("max_burst"), stall=True,
-                              s_clk_ns=args.get("s_clk_ns", S_CLK_NS))
+                              s_clk_ns=args.get("s_clk_ns", S_CLK_NS),
+                              buffer_bytes=args.get("buffer_bytes"),
+                              aw_backlog=args.get("aw_backlog"))
     cfg = env.cfg
     stalls, dropped, truncated = await losses(env, packets)
     lat, lat_errors = env.log.record_errors(env, 1, 1 << 30)
@@ -35,6 +37,7 @@ async def point(dut):
         "data_bursts": data_bursts,
         "packets": cfg.num_ch * packets,
         "max_in_flight": env.log.max_in_flight(),
+        "max_aw_backlog": env.mem.max_aw_backlog,
         # cycles AWVALID waited for AWREADY: AWs held back behind the memory's W backlog
         "aw_wait_cycles": sum(aw["cycle"] - aw["cycle_valid"] for aw in env.mem.aw_log),
     }

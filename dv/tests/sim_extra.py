@@ -21,6 +21,9 @@ SMALL_STEP = 16            # packet length resolution, bytes
 B_STEP = 10                # B latency resolution, cycles
 B_LATENCY_TOP = 4000
 SAT_SHORT_B = 16           # B latency short enough that write slots do not limit W
+UNALIGNED_BUFFER = 2048    # buffer bytes, at random 4-byte-aligned addresses
+AW_BACKLOG = 8             # accepted AWs waiting for their last W at which AWREADY goes low
+LATENCY_TARGET = 64
 
 
 def seed_list(text):
@@ -71,11 +74,11 @@ def test_contain(cfg):
 class Bench:
     """Runs bench_limits points one simulation each and keeps their results."""
 
-    def __init__(self, cfg):
+    def __init__(self, cfg, folder="bench_limits"):
         self.cfg = cfg
         self.runner = build(cfg)
         self.build_dir = ROOT / "build" / f"sim_{cfg}"
-        self.test_dir = self.build_dir / "bench_limits"
+        self.test_dir = self.build_dir / folder
         self.test_dir.mkdir(parents=True, exist_ok=True)
         self.points = []
         self.failed = []
@@ -235,3 +238,37 @@ def test_bench(cfg):
     (ROOT / "build" / f"bench_{cfg}.json").write_text(json.dumps(bench.points, indent=1))
     report("bench", cfg, line)
     assert not bench.failed, f"bench points failed (a bug, not a limit): {bench.failed}"
+
+
+@pytest.mark.parametrize("cfg", ["main", "min"])
+def test_bench_latency(cfg):
+    """Record latency at the throughput load with unaligned buffers and a memory that stops
+    AW at 8 waiting for W, at MAX_BURST reset, 1 KiB and largest: a measurement; it fails
+    only on a run that dies, or records missing or unlike the model."""
+    if cfg not in cfgs():
+        pytest.skip(f"configuration {cfg} not selected by FDM_CFGS")
+    spec = CFGS[cfg]
+    bench = Bench(cfg, "bench_latency")
+    bursts = sorted({mb for mb in (DEF_MAX_BURST, 1024, spec.max_burst_limit)
+                     if mb <= spec.max_burst_limit})
+    figures, missing = [], []
+    for mb in bursts:
+        result = bench.run(length=FULL_BYTES, packets=FULL_PACKETS, b_latency=B_LATENCY,
+                           max_burst=mb, buffer_bytes=UNALIGNED_BUFFER, aw_backlog=AW_BACKLOG)
+        if result is None:
+            figures.append(f"{mb}B:n/a")
+            continue
+        lat = result["latencies"]
+        if len(lat) != result["packets"]:
+            missing.append(f"{mb}B: {len(lat)} of {result['packets']} records")
+        over = sum(1 for v in lat if v > LATENCY_TARGET)
+        figures.append(f"{mb}B:{lat[0] if lat else 'n/a'}/{latency_figures(result)},"
+                       f"over_{LATENCY_TARGET}={over},stall_cycles={result['stall_cycles']},"
+                       f"aw_backlog_max={result['max_aw_backlog']}")
+    line = (f"BENCH rec_latency_unaligned cfg={cfg} buffer_bytes={UNALIGNED_BUFFER} "
+            f"aw_backlog={AW_BACKLOG} packet_bytes={FULL_BYTES} packets={FULL_PACKETS}/ch "
+            f"b_latency={B_LATENCY} min/median/p99/max by MAX_BURST: {' '.join(figures)}")
+    (ROOT / "build" / f"bench_latency_{cfg}.json").write_text(json.dumps(bench.points, indent=1))
+    report("bench_latency", cfg, line)
+    assert not bench.failed, f"bench points failed: {bench.failed}"
+    assert not missing, f"records missing: {missing}"

@@ -9,6 +9,8 @@ PACKET_BYTES = 1500
 PACKETS = 50
 LATENCY_MIN = 1        # a record may not start before its packet's last data B
 LATENCY_TARGET = 64
+UNALIGNED_BUFFER = 2048
+AW_BACKLOG = 8         # accepted AWs waiting for their last W at which the memory stops AW
 
 
 @cocotb.test()
@@ -33,6 +35,10 @@ async def throughput(dut):
         max(gaps) if gaps else 0, len(lat), lat[0] if lat else "n/a",
         percentile(lat, 0.5) if lat else "n/a",
         lat[-1] if lat else "n/a", LATENCY_MIN, LATENCY_TARGET)
+    await check_full_load(env, stalls, dropped, truncated, lat_errors)
+
+
+async def check_full_load(env, stalls, dropped, truncated, lat_errors):
     for line in lat_errors[:20]:
         cocotb.log.error("%s", line)
     stalled = {ch: n for ch, n in stalls.items() if n}
@@ -42,6 +48,33 @@ async def throughput(dut):
     assert dropped == 0 and truncated == 0, f"{dropped} dropped, {truncated} truncated, target 0"
     assert not lat_errors, f"{len(lat_errors)} record problems, first: {lat_errors[0]}"
     await env.check()
+
+
+@cocotb.test()
+async def throughput_unaligned(dut):
+    """The throughput load with every buffer 2,048 bytes at a random 4-byte-aligned
+    address and a memory that takes an AW only while fewer than 8 accepted AWs wait for
+    their last W beat, MAX_BURST at reset: the same checks as throughput."""
+    env = await full_rate_run(dut, 7710, PACKET_BYTES, PACKETS, buffer_bytes=UNALIGNED_BUFFER,
+                              aw_backlog=AW_BACKLOG)
+    cfg = env.cfg
+    stalls, dropped, truncated = await losses(env, PACKETS)
+    lat, lat_errors = env.log.record_errors(env, LATENCY_MIN, LATENCY_TARGET)
+    lat.sort()
+    worst = sorted(env.log.record_match(env)[0], key=lambda m: -m[2])[:8]
+    cocotb.log.info(
+        "BENCH throughput_unaligned cfg=%s packets=%d buffer_bytes=%d aw_backlog=%d "
+        "stall_cycles=%d dropped=%d truncated=%d records=%d rec_latency_min=%s median=%s "
+        "max=%s over_target=%d worst=%s aw_backlog_max=%d rec_latency_target=%d..%d",
+        cfg.name, cfg.num_ch * PACKETS, UNALIGNED_BUFFER, AW_BACKLOG, sum(stalls.values()),
+        dropped, truncated, len(lat), lat[0] if lat else "n/a",
+        percentile(lat, 0.5) if lat else "n/a", lat[-1] if lat else "n/a",
+        sum(1 for v in lat if v > LATENCY_TARGET),
+        ",".join(f"ch{ch}#{index}:{v}" for ch, index, v in worst), env.mem.max_aw_backlog,
+        LATENCY_MIN, LATENCY_TARGET)
+    assert env.mem.max_aw_backlog <= AW_BACKLOG, \
+        f"memory took an AW with {env.mem.max_aw_backlog - 1} waiting for W, limit {AW_BACKLOG}"
+    await check_full_load(env, stalls, dropped, truncated, lat_errors)
 
 
 async def latency_run(dut, seed, mem_args, label):
