@@ -87,7 +87,7 @@ cover:
 
 # Outside CI: containment over CONTAIN_SEEDS ("a-b" or "a,b,c") per configuration, and
 # the limit sweeps of dv/tests/bench_limits.py with the record latency at unaligned
-# buffers; each prints BENCH lines.
+# buffers and behind one long burst; each prints BENCH lines.
 CONTAIN_SEEDS ?= 9201-9250
 SIM_EXTRA = PATH="$(dir $(abspath $(PYTHON))):$$PATH" $(PYTHON) -m pytest -v -rA \
 	  -n $(TEST_JOBS) dv/tests/sim_extra.py

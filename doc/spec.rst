@@ -712,9 +712,11 @@ lists tests; it records no results.
    * - every record matched to its packet; record AWVALID 1..64 cycles after the
        packet's last data B; also at the throughput load with 2,048-byte buffers at random
        4-byte-aligned addresses and a memory that takes an AW only while fewer than 8 wait
-       for their last W beat
+       for their last W beat, and there with every channel's packets ending together just
+       after the next packets' first bursts (buffers split at 4 KiB a few bytes before
+       the packet's end)
      - ``top_bench::throughput``, ``throughput_unaligned``, ``latency``,
-       ``latency_awready_backpressure``
+       ``latency_awready_backpressure``, ``top_reclat::records_behind_burst_bunch``
    * - ``wb_rstn`` under traffic with the master checked; ``aresetn`` during a Wishbone cycle (R4)
      - ``top_reset::control_reset_under_traffic``, ``block_reset_during_wishbone_cycle``
    * - ``s_rstn[i]`` under traffic at the top level; other channels lose nothing (R3)
@@ -799,7 +801,9 @@ twice, the RTL's own W count check relaxed
 
 ``make contain`` (``CONTAIN_SEEDS``, default 50 seeds, five per simulation) and
 ``make bench`` (limit sweeps, ``dv/tests/bench_limits.py``, one simulation per point;
-record latency with those buffers and that memory at MAX_BURST reset, 1 KiB and largest)
+record latency with those buffers and that memory at MAX_BURST reset, 1 KiB and largest;
+on robot-main, nine records falling due behind one burst of the largest MAX_BURST,
+``dv/tests/bench_burst_records.py``)
 run outside CI through ``dv/tests/sim_extra.py``. Coverage is in `Coverage`_, the formal
 proofs in `Formal proofs`_, the mutant table in its own chapter, the synthesized netlist's
 run in `Gate level`_.

@@ -272,3 +272,35 @@ def test_bench_latency(cfg):
     report("bench_latency", cfg, line)
     assert not bench.failed, f"bench points failed: {bench.failed}"
     assert not missing, f"records missing: {missing}"
+
+
+def test_bench_records_behind_burst():
+    """Nine records falling due behind one burst of the largest MAX_BURST, robot-main only
+    (robot-min's 4 writes in flight never fill the memory's 8 AWs): a measurement; it
+    fails only on a run that dies, or records missing or unlike the model."""
+    cfg = "main"
+    if cfg not in cfgs():
+        pytest.skip(f"configuration {cfg} not selected by FDM_CFGS")
+    runner = build(cfg)
+    build_dir = ROOT / "build" / f"sim_{cfg}"
+    test_dir = build_dir / "bench_burst_records"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    out = test_dir / "result.json"
+    out.unlink(missing_ok=True)
+    died = False
+    try:
+        run_module(runner, cfg, "bench_burst_records", "fdm_tb", build_dir, test_dir=test_dir,
+                   env={"FDM_BENCH_OUT": str(out)})
+    except SystemExit:
+        died = True
+    assert out.is_file(), "no figures: the simulation did not get to the end of its rounds"
+    result = json.loads(out.read_text())
+    rounds = " ".join(f"{r['delay_ns']}ns:{r['records']}rec,max={r['max']}({r['worst']})"
+                      for r in result["rounds"])
+    line = (f"BENCH rec_latency_behind_burst cfg={cfg} max_burst={result['max_burst']} "
+            f"long_packet_bytes={result['long_bytes']} short_packet_bytes={result['short_bytes']} "
+            f"aw_backlog={result['aw_backlog']} b_latency={result['b_latency']} "
+            f"aw_backlog_max={result['max_aw_backlog']} max={result['max']} by short-packet "
+            f"delay: {rounds}")
+    report("bench_burst_records", cfg, line)
+    assert not died, "records missing or unlike the model (see the simulation log)"
