@@ -22,7 +22,8 @@ Bring-up after reset
 Tests: every top-level case starts this way (``FdmEnv.start``);
 ``top_regmap::reset_values_and_access`` then reads every register against its reset
 value; ``top_resets::writes_right_after_control_reset`` writes right after a
-``wb_rstn``.
+``wb_rstn``; ``top_pending::slow_stream_powerup`` brings up after short power-ups with a
+1-4 MHz stream clock and re-arms at once.
 
 Ring set-up
 -----------
@@ -134,7 +135,8 @@ enable.
 
 Tests: ``top_reset::soft_reset_with_writes_in_flight`` (request with writes in flight,
 poll, re-arm at once), ``top_errors::error_while_draining``,
-``top_resets::tail_writes_across_stream_reset``.
+``top_resets::tail_writes_across_stream_reset``, ``top_pending::slow_stream_reset_rearm``
+(``s_rstn`` at a slow stream clock, re-arm at the first 0).
 
 Timing of register effects
 --------------------------

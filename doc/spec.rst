@@ -744,6 +744,8 @@ lists tests; it records no results.
      - ``top_resets::short_stream_reset_pulse``, ``short_control_reset_pulse``, ``stream_reset_fall_at_16_phases``, ``block_reset_min_width_at_8_phases``
    * - 0.5 ns ``aresetn`` across and between clock edges (R35, R39)
      - ``top_resets_runt::short_block_reset_pulse``
+   * - soft reset pending until a slow stream domain's reset is done: ``s_rstn`` shorter than a 4-20 MHz period, short power-ups at 1-4 MHz; re-arm at the first 0
+     - ``top_pending::slow_stream_reset_rearm``, ``slow_stream_powerup``
    * - stray B while its write's AW is held back; with the data's B DECERR; four in a row (R32)
      - ``top_glb::stray_b_while_aw_held``, ``stray_b_while_aw_held_data_decerr``, ``four_stray_bs_while_aw_held``
    * - ring passing the top of the address space refused; ring ending at it works (R33)
