@@ -109,10 +109,15 @@ async def wrr_share_equal_weights(dut):
     await share_run(dut, 8802, {"main": [1] * 8, "min": [1, 1]}, 40, "equal")
 
 
+W_AHEAD_BEATS = 16   # WAheadBeats on both configurations (Specification, Configurations)
+
+
 class WDrain:
-    """Per-aclk count of AW handshakes against WLAST handshakes. Armed at a WREADY release,
-    it counts cycles with WVALID low while a burst whose AW was accepted still owes W
-    beats, up to the first cycle nothing is owed and no AW is offered."""
+    """Per-aclk count of AW handshakes against WLAST handshakes. Armed at a WREADY release
+    with the bursts then accepted on AW and not yet written, it counts cycles with WVALID
+    low until their last WLAST (the window). Past the window, up to the first cycle nothing
+    is owed and no AW is offered, such cycles are counted apart: those bursts were granted
+    after the release, when their requests came."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -120,17 +125,23 @@ class WDrain:
         self.aw = 0
         self.wlast = 0
         self.armed = False
+        self.window_end = 0     # WLAST count at the last held burst's WLAST
+        self.window = None      # cycles from release to that WLAST
         self.drained = None
         self.start = 0
-        self.idle = []          # (cycles since release, bursts owed)
+        self.idle = []          # (cycles since release, bursts owed), inside the window
+        self.later_idle = []    # the same past the window
         self.wready_low = 0
         self.beats = 0
         self.bursts = 0
 
-    def arm(self):
+    def arm(self, held):
         self.armed = True
         self.start = self.cycle
+        self.window_end = self.wlast + held
+        self.window = 0 if held == 0 else None
         self.idle = []
+        self.later_idle = []
         self.wready_low = self.beats = self.bursts = 0
         self.drained = None
 
@@ -140,6 +151,7 @@ class WDrain:
             await RisingEdge(dut.aclk)
             self.cycle += 1
             owed = self.aw - self.wlast
+            in_window = self.wlast < self.window_end
             awvalid = dut.m_axi_awvalid.value == 1
             wvalid = dut.m_axi_wvalid.value == 1
             wready = dut.m_axi_wready.value == 1
@@ -151,13 +163,17 @@ class WDrain:
             if not self.armed:
                 continue
             if owed > 0 and not wvalid:
-                self.idle.append((self.cycle - self.start, owed))
-            if wvalid and not wready:
-                self.wready_low += 1
-            if wvalid and wready:
-                self.beats += 1
-                self.bursts += last
-            if self.aw == self.wlast and not awvalid:
+                (self.idle if in_window else self.later_idle).append(
+                    (self.cycle - self.start, owed))
+            if in_window:
+                if wvalid and not wready:
+                    self.wready_low += 1
+                if wvalid and wready:
+                    self.beats += 1
+                    self.bursts += last
+                if self.wlast == self.window_end:
+                    self.window = self.cycle - self.start
+            if self.aw == self.wlast and not awvalid and not in_window:
                 self.armed = False
                 self.drained = self.cycle - self.start
 
@@ -171,12 +187,26 @@ ROUNDS = {
 }
 
 
+def burst_sizes(cfg, addr, length, max_burst):
+    """Beats of each data burst of a packet, by the sizing rule: MAX_BURST, the 4 KiB
+    boundary and the packet end."""
+    row, end = addr // cfg.beat_bytes, (addr + length - 1) // cfg.beat_bytes + 1
+    page_rows = 4096 // cfg.beat_bytes
+    sizes = []
+    while row < end:
+        n = min(max_burst // cfg.beat_bytes, page_rows - row % page_rows, end - row)
+        sizes.append(n)
+        row += n
+    return sizes
+
+
 @cocotb.test()
 async def w_back_to_back(dut):
     """WREADY held low while every channel streams a round of packets that fits its FIFO,
-    so whole bursts wait and the data slots fill; then WREADY is released for good. From
-    then until the bursts accepted on AW are all written, W must never idle. Rounds of
-    MAX_BURST bursts, and of unaligned packets down to one-beat bursts, records between."""
+    so whole bursts wait and data grants stop at the W backlog cap (or with the slots
+    full); then WREADY is released for good. From then until the bursts accepted on AW are
+    all written, W must never idle. Rounds of MAX_BURST bursts, and of unaligned packets
+    down to one-beat bursts, records between."""
     env = FdmEnv(dut, test_seed(8803), mem_args={"b_latency": B_LATENCY})
     await env.start()
     cfg, rng = env.cfg, env.rng
@@ -185,42 +215,80 @@ async def w_back_to_back(dut):
     monitor = WDrain(dut)
     cocotb.start_soon(monitor.run())
     data_slots = cfg.wr_slots   # records take no slot of their own
+    max_burst = min(DEF_MAX_BURST, cfg.max_burst_limit)
     for ch in range(cfg.num_ch):
         await env.setup_channel(ch, ring_log2=5)
     figures = []
     for name, lengths_of in list(ROUNDS.items()) * 2:
         env.mem.set_backpressure(w=1.0)
+        first_aw = len(env.mem.aw_log)
         tasks = []
+        bursts = []
         for ch in range(cfg.num_ch):
             lengths = lengths_of(cfg, rng)
             offsets = (0,) if name == "aligned" else range(0, cfg.beat_bytes, 4)
-            await env.post_buffers(ch, [(n + 3) & ~3 for n in lengths], offsets)
+            addrs = await env.post_buffers(ch, [(n + 3) & ~3 for n in lengths], offsets)
+            for addr, n in zip(addrs, lengths):
+                bursts += burst_sizes(cfg, addr, n, max_burst)
             tasks.append(cocotb.start_soon(
                 send_all(env, ch, [rng.randbytes(n) for n in lengths])))
         for task in tasks:
             await task
         await env.streams_idle()
+        # the round is in the FIFOs: wait for grants to stop
         for _ in range(100):
-            if monitor.aw - monitor.wlast >= data_slots:
+            count = monitor.aw
+            await Timer(1000, unit="ns")
+            if monitor.aw == count:
                 break
-            await Timer(100, unit="ns")
-        await Timer(500, unit="ns")
+        held_aws = env.mem.aw_log[first_aw:]
         held = monitor.aw - monitor.wlast
-        assert held == data_slots, \
-            f"round {name}: {held} bursts accepted on AW while W was held, {data_slots} data slots"
-        monitor.arm()
+        assert held == len(held_aws), \
+            f"round {name}: {held} AWs owe W, {len(held_aws)} AWs since the hold began"
+        regions = [env.record_region(aw["id"]) for aw in held_aws]
+        is_rec = [lo <= aw["addr"] < hi for aw, (lo, hi) in zip(held_aws, regions)]
+        held_beats = sum(aw["len"] + 1 for aw in held_aws)
+        rec_beats = sum(aw["len"] + 1 for aw, rec in zip(held_aws, is_rec) if rec)
+        data_bursts = is_rec.count(False)
+        last_data = max((i for i, rec in enumerate(is_rec) if not rec), default=None)
+        before_last = sum(aw["len"] + 1 for aw in held_aws[:last_data]) if data_bursts else 0
+        # Data is granted while a slot is free, a request waits and fewer than WAheadBeats
+        # are owed, the burst being granted left out: so grants stop with WAheadBeats or
+        # more owed, the slots full or the round all granted, and with less than
+        # WAheadBeats + its largest burst owed, plus records, which the cap ignores.
+        stopped_by = [why for why, met in (
+            ("cap", held_beats >= W_AHEAD_BEATS),
+            ("slots", data_bursts == data_slots),
+            ("round", data_bursts == len(bursts))) if met]
+        assert stopped_by, \
+            f"round {name}: data grants stopped at {held_beats} beats owed ({data_bursts} " \
+            f"bursts, {rec_beats} record beats) with a slot free, {len(bursts)} bursts in " \
+            f"the round, cap {W_AHEAD_BEATS}"
+        assert held_beats < W_AHEAD_BEATS + max(bursts) + rec_beats, \
+            f"round {name}: {held_beats} beats owed, cap {W_AHEAD_BEATS} + largest burst " \
+            f"{max(bursts)} + {rec_beats} record beats"
+        assert before_last < W_AHEAD_BEATS, \
+            f"round {name}: last data burst granted with {before_last} beats owed, cap " \
+            f"{W_AHEAD_BEATS}"
+        monitor.arm(held)
         env.mem.set_backpressure(w=0.0)
         while monitor.armed:
             await RisingEdge(dut.aclk)
-        figures.append((name, held, monitor.drained, monitor.bursts, monitor.beats,
-                        len(monitor.idle), monitor.wready_low, monitor.idle[:6]))
+        figures.append((name, held, held_beats, rec_beats, max(bursts), "+".join(stopped_by),
+                        monitor.window, monitor.bursts, monitor.beats, len(monitor.idle),
+                        monitor.wready_low, monitor.idle[:6], monitor.drained,
+                        len(monitor.later_idle), monitor.later_idle[:6]))
         await env.wait_settled()
-    for name, held, cycles, bursts, beats, idle, wready_low, where in figures:
+    for (name, held, held_beats, rec_beats, largest, stopped_by, window, bursts, beats, idle,
+         wready_low, where, drained, later, later_where) in figures:
         cocotb.log.info(
-            "ARB w_back_to_back cfg=%s round=%s held_bursts=%d drain_cycles=%d bursts=%d "
-            "beats=%d idle_cycles=%d wready_low=%d first_idle=%s",
-            cfg.name, name, held, cycles, bursts, beats, idle, wready_low, where)
+            "ARB w_back_to_back cfg=%s round=%s held_bursts=%d held_beats=%d record_beats=%d "
+            "largest_burst=%d stopped_by=%s window_cycles=%d bursts=%d beats=%d "
+            "idle_cycles=%d wready_low=%d first_idle=%s drain_cycles=%d later_idle_cycles=%d "
+            "first_later_idle=%s",
+            cfg.name, name, held, held_beats, rec_beats, largest, stopped_by, window, bursts,
+            beats, idle, wready_low, where, drained, later, later_where)
     await env.check()
-    bad = [(name, idle, where) for name, _, _, _, _, idle, _, where in figures if idle]
-    assert not bad, f"W idle while granted bursts were pending (round, cycles, " \
+    bad = [(f[0], f[9], f[11]) for f in figures if f[9]]
+    assert not bad, f"W idle while bursts held at the release were pending (round, cycles, " \
         f"[(cycles after release, bursts owed)]): {bad}"
