@@ -3,6 +3,7 @@ rtl/fdm_regs_pkg.sv
 rtl/fdm_pkg.sv
 rtl/fdm_sync.sv
 rtl/fdm_rst_sync.sv
+rtl/fdm_rst_taken.sv
 rtl/fdm_rst_level.sv
 rtl/fdm_rst_seq.sv
 rtl/fdm_hs_sync.sv

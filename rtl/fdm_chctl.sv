@@ -28,6 +28,7 @@ module fdm_chctl
     input logic tags_empty_i,
     input logic rec_busy_i,
     input logic flush_done_i,
+    input logic flush_ack_i,  // the stream side's flush acknowledge, in this domain
     // To the completion datapath (combinational, inside fdm_cpl)
     output logic pkt_ok_o,  // last data B of a packet, all OKAY: record due
     output logic rec_drop_o,  // DRAINING now or from the next cycle
@@ -44,52 +45,52 @@ module fdm_chctl
   localparam int unsigned DrainWait = 4;  // cycles for the other units to see DRAINING
   localparam int unsigned WaitBits = $clog2(DrainWait + 1);
 
-  fdm_state_e                state_q;
-  fdm_state_e                state_d;
-  fdm_cause_e                cause_q;
-  fdm_cause_e                cause_d;
-  logic       [ IdxBits-1:0] err_idx_q;
-  logic       [ IdxBits-1:0] err_idx_d;
-  logic       [ IdxBits-1:0] head_q;
-  logic       [ IdxBits-1:0] pkt_idx_q;  // ring index of the packet whose data Bs are due
-  logic       [ IdxBits-1:0] rec_idx_q;  // ring index of the record whose B is due
-  logic                      sr_seen_q;  // last soft-reset request taken
-  logic                      sr_seen_d;
-  logic                      sr_echo_q;
-  logic                      sr_echo_d;
-  logic                      rst_done_q;  // toggles at the end of every soft reset
-  logic                      rst_done_d;
-  logic                      halt_evt_q;  // toggles on every entry to HALTED
-  logic                      need_low_q;  // enable must be seen low before a start
-  logic                      need_low_d;
-  logic       [WaitBits-1:0] wait_q;
-  logic       [WaitBits-1:0] wait_d;
-  logic                      flush_q;
-  logic                      flush_d;
-  logic                      run_q;
-  logic                      active_q;
-  logic                      start_q;
+  fdm_state_e                   state_q;
+  fdm_state_e                   state_d;
+  fdm_cause_e                   cause_q;
+  fdm_cause_e                   cause_d;
+  logic       [    IdxBits-1:0] err_idx_q;
+  logic       [    IdxBits-1:0] err_idx_d;
+  logic       [    IdxBits-1:0] head_q;
+  logic       [    IdxBits-1:0] pkt_idx_q;  // ring index of the packet whose data Bs are due
+  logic       [    IdxBits-1:0] rec_idx_q;  // ring index of the record whose B is due
+  logic                         sr_seen_q;  // last soft-reset request taken
+  logic                         sr_seen_d;
+  logic                         sr_echo_q;
+  logic                         sr_echo_d;
+  logic       [RstDoneBits-1:0] rst_done_q;  // gray count of soft-reset ends
+  logic       [RstDoneBits-1:0] rst_done_d;
+  logic                         halt_evt_q;  // toggles on every entry to HALTED
+  logic                         need_low_q;  // enable must be seen low before a start
+  logic                         need_low_d;
+  logic       [   WaitBits-1:0] wait_q;
+  logic       [   WaitBits-1:0] wait_d;
+  logic                         flush_q;
+  logic                         flush_d;
+  logic                         run_q;
+  logic                         active_q;
+  logic                         start_q;
   // Descriptor-side errors, registered at the unit boundary
-  logic                      poison_hit_q;
-  fdm_cause_e                poison_cause_q;
-  logic       [ IdxBits-1:0] poison_idx_q;
-  logic                      overrun_q;
+  logic                         poison_hit_q;
+  fdm_cause_e                   poison_cause_q;
+  logic       [    IdxBits-1:0] poison_idx_q;
+  logic                         overrun_q;
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  logic                      active;
-  logic                      enabled;
-  logic                      b_err;
-  logic                      data_err;
-  logic                      data_last;
-  logic                      rec_b;
-  logic                      rec_err;
-  logic                      head_adv;
-  logic                      sr_new;
-  logic                      soft_reset;
-  logic                      drained;
-  logic                      flush_end;
+  logic                         active;
+  logic                         enabled;
+  logic                         b_err;
+  logic                         data_err;
+  logic                         data_last;
+  logic                         rec_b;
+  logic                         rec_err;
+  logic                         head_adv;
+  logic                         sr_new;
+  logic                         soft_reset;
+  logic                         drained;
+  logic                         flush_end;
 
   assign active = (state_q == StRunning) || (state_q == StPaused);
   assign b_err = b_resp_i[1];  // SLVERR or DECERR; OKAY and EXOKAY are fine
@@ -107,8 +108,9 @@ module fdm_chctl
   assign enabled = ctl_valid_i && enable_i;
   assign sr_new = ctl_valid_i && (sr_req_i != sr_seen_q);
   assign soft_reset = sr_new || !wb_up_i || !s_up_i;
+  // Four-phase: the last flush's acknowledge has fallen, so this flush ends on its own.
   assign drained    = tags_empty_i && !rec_busy_i && !rd_busy_i && wb_up_i && s_up_i &&
-                      !flush_done_i;  // four-phase: the last flush acknowledge has fallen
+                      !flush_done_i && !flush_ack_i;
   assign flush_end = (state_q == StDraining) && flush_q && flush_done_i;
 
   // First error of the cycle; B errors count in any state, descriptor ones while active.
@@ -196,7 +198,7 @@ module fdm_chctl
             flush_d = 1'b0;
             state_d = StDisabled;
             sr_echo_d = sr_seen_d;
-            rst_done_d = !rst_done_q;
+            rst_done_d = {rst_done_q[0], !rst_done_q[1]};  // next gray code
             need_low_d = 1'b1;
           end
         end else if (wait_q != WaitBits'(DrainWait)) begin
@@ -216,7 +218,7 @@ module fdm_chctl
       err_idx_q      <= '0;
       sr_seen_q      <= 1'b0;
       sr_echo_q      <= 1'b0;
-      rst_done_q     <= 1'b0;
+      rst_done_q     <= '0;
       halt_evt_q     <= 1'b0;
       need_low_q     <= 1'b1;  // snapshots are not valid until some arrive after the reset
       wait_q         <= '0;
@@ -329,6 +331,22 @@ module fdm_chctl
   a_flush_when_idle :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
     flush_q |-> tags_empty_i && !rec_busy_i);
+  // A flush starts with the last acknowledge low, so only its own ends it.
+  a_flush_four_phase :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni) $rose(flush_q) |-> !flush_ack_i);
+  // rst_done moves one gray step forward, only at the end of a drain.
+  logic                   chk_flush_end_q;
+  logic [RstDoneBits-1:0] chk_rst_done_q;
+
+  always_ff @(posedge aclk_i) begin
+    chk_flush_end_q <= flush_end;
+    chk_rst_done_q  <= rst_done_q;
+  end
+
+  a_rst_done_step :
+  assert property (@(posedge aclk_i) disable iff (!a_rst_ni)
+    rst_done_q != chk_rst_done_q |->
+      chk_flush_end_q && (rst_done_q == {chk_rst_done_q[0], !chk_rst_done_q[1]}));
   a_no_b_in_flush :
   assert property (@(posedge aclk_i) disable iff (!a_rst_ni) flush_q |-> !b_pop_i);
   // need_low clears only on a valid snapshot with enable low; a start needs it clear.

@@ -59,6 +59,7 @@ module fdm_cpl
     input  logic                                         unexp_r_i,
     // fdm_pktfifo
     input  logic         [   Cfg.NumCh-1:0]              flush_done_i,
+    input  logic         [   Cfg.NumCh-1:0]              flush_ack_i,
     // Channel state
     output fdm_state_e   [   Cfg.NumCh-1:0]              ch_state_o,
     output logic         [   Cfg.NumCh-1:0]              ch_run_o,
@@ -241,6 +242,7 @@ module fdm_cpl
         .tags_empty_i  (tags_empty[i]),
         .rec_busy_i    (rec_busy[i]),
         .flush_done_i  (flush_done_i[i]),
+        .flush_ack_i   (flush_ack_i[i]),
         .pkt_ok_o      (pkt_ok[i]),
         .rec_drop_o    (rec_drop[i]),
         .state_o       (ch_state_o[i]),

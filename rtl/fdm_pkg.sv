@@ -155,15 +155,20 @@ package fdm_pkg;
     logic [BeatsBits-1:0]  max_beats;  // MAX_BURST in beats
   } fdm_ch_ctl_t;
 
+  // Soft-reset ends as a gray count: a drain lasts at least 9 aclk cycles (18 ns) and
+  // status captures are at most 3 wb_clk + 3 aclk cycles (about 38 ns) apart, so at most
+  // 3 drains end between two captures and the count never returns to the value last seen.
+  localparam int unsigned RstDoneBits = 2;
+
   // Channel status, core -> control domain.
   typedef struct packed {
-    fdm_state_e         state;
-    fdm_cause_e         cause;
-    logic [IdxBits-1:0] err_index;
-    logic [IdxBits-1:0] head;
-    logic               sr_echo;    // equals sr_req once that soft reset is done
-    logic               rst_done;   // toggles at the end of every soft reset, any source
-    logic               halt_evt;   // toggles on every entry to HALTED
+    fdm_state_e             state;
+    fdm_cause_e             cause;
+    logic [IdxBits-1:0]     err_index;
+    logic [IdxBits-1:0]     head;
+    logic                   sr_echo;    // equals sr_req once that soft reset is done
+    logic [RstDoneBits-1:0] rst_done;   // steps at the end of every soft reset, any source
+    logic                   halt_evt;   // toggles on every entry to HALTED
   } fdm_ch_sts_t;
 
   // Block-wide status, core -> control domain (sticky until the block reset).

@@ -64,7 +64,8 @@ module fdm_pktfifo
     output logic       [Cfg.DataBits-1:0] rd_data_o,
     input  logic                          free_en_i,
     input  logic                          flush_req_i,
-    output logic                          flush_done_o
+    output logic                          flush_done_o,
+    output logic                          flush_ack_o      // the stream side's acknowledge
 );
 
   localparam int unsigned PtrBits = RowBits + 1;  // row pointer with wrap bit
@@ -517,6 +518,7 @@ module fdm_pktfifo
   end
 
   assign flush_done_o = a_done_q;
+  assign flush_ack_o  = a_flush_ack;
 
   // ---------------------------------------------------------------------------
   // Free pointer

@@ -96,10 +96,11 @@ module fdm_top
   logic [NumCh-1:0] w_cnt_rst_n;  // control: counter end of channel i (block reset)
   logic [NumCh-1:0] s_blk_rst_n;  // stream i: crossing ends and counters (block reset)
   logic [NumCh-1:0] s_frm_rst_n;  // stream i: monitor, skid, packer framing
+  logic [NumCh-1:0] s_frm_taken_n;  // stream i: 0 from s_rstn[i] until framing reset released
   logic             wb_up;  // core view: control domain out of reset
   logic [NumCh-1:0] s_up;  // core view: stream i framing out of reset
   logic [NumCh-1:0] ch_up;  // core view: stream i framing up and channel i out of reset
-  logic [NumCh-1:0] s_up_wb;  // control view: s_rstn[i] high
+  logic [NumCh-1:0] s_up_wb;  // control view: stream i has taken its framing reset
 
   fdm_rst_seq #(
       .NumCh(NumCh)
@@ -168,12 +169,11 @@ module fdm_top
         .rst_no(w_cnt_rst_n[i])
     );
 
-    fdm_rst_sync #(
-        .SyncAssert(1'b1)
-    ) u_frm_rst_sync (
-        .clk_i (s_clk[i]),
-        .rst_ni(s_rstn[i]),
-        .rst_no(s_frm_rst_n[i])
+    fdm_rst_taken u_frm_rst_sync (
+        .clk_i   (s_clk[i]),
+        .rst_ni  (s_rstn[i]),
+        .rst_no  (s_frm_rst_n[i]),
+        .taken_no(s_frm_taken_n[i])
     );
 
     // The core drains and flushes for the framing reset the stream side really took.
@@ -188,12 +188,13 @@ module fdm_top
     // to the core that is a framing reset (soft reset, enable refused).
     assign ch_up[i] = s_up[i] && a_ch_rst_n[i];
 
-    // The control domain takes the pin, for the earliest view; a runt it alone sees
-    // only holds writes until a fresh status snapshot.
+    // The control domain takes the stream side's taken level: low with the pin, high
+    // only once the framing reset has been taken and released, so the core has started
+    // that drain before the control domain counts fresh status.
     fdm_rst_level u_s_up_wb (
         .clk_i     (wb_clk),
         .rst_ni    (w_rst_n),
-        .src_rst_ni(s_rstn[i]),
+        .src_rst_ni(s_frm_taken_n[i]),
         .up_o      (s_up_wb[i])
     );
   end
@@ -214,6 +215,7 @@ module fdm_top
   logic         [   NumCh-1:0]                 ch_start;
   logic         [   NumCh-1:0]                 ch_flush;
   logic         [   NumCh-1:0]                 flush_done;
+  logic         [   NumCh-1:0]                 flush_ack;
   logic         [   NumCh-1:0][   IdxBits-1:0] head;
 
   // Ring control fields, split out of ctl for the units that take them
@@ -421,7 +423,8 @@ module fdm_top
         .rd_data_o     (rd_data[i]),
         .free_en_i     (free_en[i]),
         .flush_req_i   (ch_flush[i]),
-        .flush_done_o  (flush_done[i])
+        .flush_done_o  (flush_done[i]),
+        .flush_ack_o   (flush_ack[i])
     );
   end
 
@@ -557,6 +560,7 @@ module fdm_top
       .rd_busy_i     (rd_busy),
       .unexp_r_i     (unexp_r),
       .flush_done_i  (flush_done),
+      .flush_ack_i   (flush_ack),
       .ch_state_o    (ch_state),
       .ch_run_o      (ch_run),
       .ch_active_o   (ch_active),

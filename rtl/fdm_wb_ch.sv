@@ -101,7 +101,7 @@ module fdm_wb_ch
   logic                           sr_differs;
   logic                           sr_pending;
   logic                           sr_echo;
-  logic                           rst_seen_q;  // last rst_done toggle acted on
+  logic        [ RstDoneBits-1:0] rst_seen_q;  // last rst_done count acted on
   logic                           rst_done;  // a soft reset finished, whatever started it
   logic        [            31:0] merged;
   logic                           wr;
@@ -120,7 +120,7 @@ module fdm_wb_ch
   assign core_up        = blk_rst_ni;
 
   // Resets the core starts itself (s_rstn, wb_rstn) have no request; their end shows as
-  // a toggle of rst_done, which clears enable and TAIL like an echo does (R17).
+  // a step of the rst_done count, which clears enable and TAIL like an echo does (R17).
   assign rst_done       = core_up && sts_valid_q && (sts.rst_done != rst_seen_q);
 
   // CTRL.soft_reset reads 1 from the request until the cycle after the echo matches,
@@ -128,9 +128,10 @@ module fdm_wb_ch
   // Resets this domain did not request (aresetn, wb_rstn, s_rstn) are pending too
   // until a fresh snapshot shows the channel out of DRAINING: writes then would be
   // undone when the drain ends. So is the cycle rst_done is applied, as its clears
-  // override a write in the same cycle. s_rstn reaches this domain 2-3 cycles late
-  // (s_up_i); a write accepted before that is ordered before the reset and undone by
-  // it, like any write just before a reset.
+  // override a write in the same cycle. s_up_i falls 2-3 cycles after s_rstn (a write
+  // accepted before that is ordered before the reset and undone by it, like any write
+  // just before a reset) and rises only once the stream domain has taken and released
+  // its framing reset, when the core is already draining for it.
   assign fresh          = core_up && s_up_i && (fresh_q == FreshBits'(FreshCount));
   assign unreq_reset    = !fresh || (sts.state == StDraining) || rst_done;
   assign sr_differs     = (sr_req_q != sts.sr_echo);
@@ -231,7 +232,7 @@ module fdm_wb_ch
       stall_q     <= CtlRst.stall;
       sr_req_q    <= CtlRst.sr_req;
       sr_wait_q   <= 1'b0;
-      rst_seen_q  <= 1'b0;
+      rst_seen_q  <= '0;
       weight_q    <= CtlRst.weight;
       disabled_q  <= 1'b1;
       ring_base_q <= '0;
@@ -296,7 +297,7 @@ module fdm_wb_ch
       if (!core_up) begin
         enable_q   <= 1'b0;
         sr_req_q   <= 1'b0;
-        rst_seen_q <= 1'b0;
+        rst_seen_q <= '0;
         tail_q     <= '0;
         disabled_q <= 1'b1;
       end

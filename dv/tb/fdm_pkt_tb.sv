@@ -51,7 +51,8 @@ module fdm_pkt_tb
     output logic [Cfg.DataBits-1:0] rd_data,
     input  logic                    free_en,
     input  logic                    flush_req,
-    output logic                    flush_done
+    output logic                    flush_done,
+    output logic                    flush_ack
 );
 
   // Flops start from random values; hold the RTL assertions off until the block reset
@@ -201,7 +202,8 @@ module fdm_pkt_tb
     .rd_data_o     (rd_data),
     .free_en_i     (free_en),
     .flush_req_i   (flush_req),
-    .flush_done_o  (flush_done)
+    .flush_done_o  (flush_done),
+    .flush_ack_o   (flush_ack)
   );
 
   assign st_flags        = st_flags_s;
