@@ -162,11 +162,12 @@ plan. The changes made for them were reviewed in turn (rows R26-R30).
        completions. After ``wb_rstn`` an enable or TAIL write is ACKed while the
        drain still runs, then wiped.
      - high
-     - The end of every drain toggles ``rst_done``, which clears enable and TAIL and
-       re-baselines the coalescer. Soft reset reads pending from the control
-       domain's own view of ``s_rstn[i]`` (two to three ``wb_clk`` cycles), of its own
-       reset and of ``core_up``, until the second status snapshot after them, while
-       that snapshot shows DRAINING, and in the cycle the clear applies.
+     - The end of every drain steps ``rst_done``, which clears enable and TAIL and
+       re-baselines the coalescer. Soft reset reads pending from two to three
+       ``wb_clk`` cycles after ``s_rstn[i]`` until stream i has taken and released
+       its framing reset, from the control domain's own reset and from ``core_up``
+       low, until the second status snapshot after them, while that snapshot shows
+       DRAINING, and in the cycle the clear applies.
      - ``top_resets.stream_reset_at_head_20_tail_24``, ``writes_right_after_control_reset``, ``tail_writes_across_stream_reset``; SVA ``a_pending_refuses``, ``a_tail_write_kept`` (``fdm_wb_ch``)
    * - R21
      - Reset levels reach running logic of another domain with an asynchronous

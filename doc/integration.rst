@@ -68,8 +68,9 @@ Crossing constraints
   cycle, so its bits must land within one source cycle to be sampled at most one step
   apart; a payload read across (status and token FIFO entries, handshake bundles) must
   settle within the destination cycle that uses it.
-* ``s_rstn[i]`` also feeds the control domain's level synchronizer straight from the
-  port, so its bound adds the port's input delay to the on-chip wire's.
+* ``s_rstn[i]`` also reaches the control domain's level synchronizer through the
+  asynchronous clear of the stream side's reset-taken flop (``fdm_rst_taken``), so its
+  bound adds the port's input delay to the on-chip wire's.
 
 There are no false paths and no multicycle paths. Crossing synchronizers are
 ``fdm_sync`` (two flops), ``fdm_hs_sync`` and ``fdm_rst_sync``; a flow that maps

@@ -37,7 +37,8 @@ s_frm_rst_n[i] s_clk[i]    ``s_rstn[i]``: monitor, skid, packer framing only
 wb_up          aclk        0 while ``wb_rstn`` is low: soft reset of every channel
 s_up[i]        aclk        0 while the framing reset of stream i is on: soft reset
                            of channel i (also while ``a_ch_rst_n[i]`` is low)
-s_up_wb[i]     wb_clk      0 while ``s_rstn[i]`` is low: channel i's status is
+s_up_wb[i]     wb_clk      0 from ``s_rstn[i]`` until stream i has taken and
+                           released its framing reset: channel i's status is
                            not fresh (soft reset reads pending)
 ============== =========== ====================================================
 
@@ -52,7 +53,9 @@ domain, then an ``fdm_sync`` there, so both edges are synchronous and a pulse of
 length gives a low level of at least one receiving cycle (low within two cycles of
 its source falling, high three to four cycles after it rises). The source is the
 other domain's synchronized reset (``w_rst_n``, ``s_frm_rst_n[i]``), except
-``s_up_wb[i]``, which takes the ``s_rstn[i]`` pin.
+``s_up_wb[i]``, which takes ``fdm_rst_taken``'s flop: cleared by the ``s_rstn[i]``
+pin, set once the synchronizer's sync stage and both assert flops (the last is
+``s_frm_rst_n[i]``) are high again.
 
 Ingress to packet FIFO (stream domain, per channel)
 ---------------------------------------------------
@@ -113,7 +116,8 @@ tok_push    pulse from fdm_desc with ``tok_push_len/off``: a valid descriptor
 flush_req   level from fdm_cpl (= ``ch_flush[i]``). Both halves reset their
             pointers; ``flush_done`` rises when the stream half has acknowledged
             and every pointer crossing back reads zero, and stays high until
-            ``flush_req`` falls (four-phase).
+            ``flush_req`` falls (four-phase). ``flush_ack`` is that acknowledge
+            in aclk; a new request waits for it to fall.
 =========== =====================================================================
 
 Packet layout: a packet starts on a new row at offset ``addr[OFF-1:0]`` of its
@@ -212,10 +216,11 @@ DRAINING   no         no             no              drop/stall policy
 ========== ========== ============== =============== ===========================
 
 Soft reset: DRAINING waits four cycles (units see the state change), then until
-the channel's tag FIFO is empty, no record is pending and ``rd_busy`` is low, and
-``wb_up`` / ``s_up[i]`` are high again; then ``ch_flush`` until ``flush_done``;
-then HEAD = 0, indices 0, ``sr_echo`` = the request, DISABLED. Cause and
-ERR_INDEX stay readable until the channel is next started.
+the channel's tag FIFO is empty, no record is pending, ``rd_busy`` and ``flush_ack``
+are low, and ``wb_up`` / ``s_up[i]`` are high again; then ``ch_flush`` until
+``flush_done``; then HEAD = 0, indices 0, ``sr_echo`` = the request, ``rst_done``
+one gray step on, DISABLED. Cause and ERR_INDEX stay readable until the channel is
+next started.
 
 Control (fdm_wb)
 ----------------
@@ -240,6 +245,7 @@ same block-reset event; ``wb_rstn`` and ``s_rstn[i]`` reset none.
 In the control domain the status snapshot is *fresh* from the second
 ``sts_update`` after its own reset, ``w_blk_rst_n`` and ``s_up_wb[i]`` are all high
 (the first may have been captured before the reset). Until then, while it shows
-DRAINING, and in the cycle a ``rst_done`` toggle is applied, a soft reset is
-pending: CTRL.soft_reset reads 1 and enable = 1 and TAIL writes get ERR (ring
-writes only for a requested soft reset).
+DRAINING, and in the cycle a step of ``rst_done`` (a 2-bit gray count of drain ends,
+compared with the last value acted on) is applied, a soft reset is pending:
+CTRL.soft_reset reads 1 and enable = 1 and TAIL writes get ERR (ring writes only for
+a requested soft reset).

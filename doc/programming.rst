@@ -14,8 +14,8 @@ Bring-up after reset
 
 1. Release ``aresetn``, ``wb_rstn`` and every ``s_rstn[i]`` (see :doc:`integration`).
 2. For each channel, poll CTRL until ``soft_reset`` reads 0. After power-up this takes
-   about 15 ``wb_clk`` cycles; after ``wb_rstn`` or ``s_rstn[i]`` alone it takes the
-   drain of that channel.
+   about 15 ``wb_clk`` cycles, up to about six periods of a slow stream clock longer;
+   after ``wb_rstn`` or ``s_rstn[i]`` alone it takes the drain of that channel.
 3. Read ID (0x4644_4D41), VERSION and CAPS0/CAPS1: channel count, beat bytes, address
    bits, write slots, and the MAX_BURST and RUNT_MIN limits.
 

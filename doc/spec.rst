@@ -341,7 +341,8 @@ sequencer releases the channel and it drains and flushes as after ``s_rstn[i]``.
    * - ``s_rstn[i]``
      - channel i's monitor, skid, claim and packer framing only
      - core: ``s_up[i]`` low is a soft reset of channel i; control: soft reset
-       pending
+       pending until stream i has taken and released its framing reset and the
+       drain it causes is done
 
 After ``wb_rstn`` STATUS, ERR_INDEX, HEAD, the counters and GLB_ERR read the value
 last delivered: a snapshot is at most 3 source plus 6 ``wb_clk`` cycles old (status
@@ -355,15 +356,20 @@ reset synchronizer clocked by the receiving domain catches a pulse of any length
 and a two-flop sync after it makes both edges synchronous. The level is taken from
 the source domain's synchronized reset (``w_rst_n``, ``s_frm_rst_n[i]``), so one
 synchronizer decides whether a runt pulse happened and the core drains exactly for
-the framing resets the stream side took. The control domain takes ``s_rstn[i]``
-from the pin, for the earliest view.
+the framing resets the stream side took. ``s_frm_rst_n[i]`` is low for at least one
+``s_clk[i]`` period. The control domain takes a level that falls with the
+``s_rstn[i]`` pin and rises only once ``s_frm_rst_n[i]`` has been low and is high
+again (``fdm_rst_taken``, a flop in ``s_clk[i]``): pending starts early and ends only
+after the core has seen that framing reset.
 
 A soft reset started by ``wb_rstn`` or ``s_rstn[i]`` waits, after its drain, for
-that reset to be released before it flushes. Its end toggles ``rst_done`` in the
-status snapshot, and the control domain then clears enable and TAIL as it does for
-a requested soft reset. After ``s_rstn[i]`` the stream side drops every packet (not
-running, drop policy, whatever CTRL says) until that flush reaches it, so the rest
-of a cut packet never frames as a new one (``fdm_pktfifo``).
+that reset to be released, and for the last flush acknowledge to have fallen, before
+it flushes. Its end steps ``rst_done`` in the status snapshot, a 2-bit gray count (at
+most three drains end between two snapshots), and the control domain then clears
+enable and TAIL as it does for a requested soft reset. After ``s_rstn[i]`` the stream
+side drops every packet (not running, drop policy, whatever CTRL says) until that
+flush reaches it, so the rest of a cut packet never frames as a new one
+(``fdm_pktfifo``).
 
 The control source end is reset with the block after the core and launches only
 after the clears, so the core trusts control snapshots (``valid``) from the first
@@ -613,13 +619,16 @@ ERR, with no effect:
 
 A soft reset is pending, and CTRL.soft_reset reads 1, from the request until the
 cycle after its echo, and also for resets the control domain did not request: from
-its own reset, ``w_blk_rst_n`` low or ``s_rstn[i]`` low until the second status
-snapshot after them (the first may have been captured before), then while that
-snapshot shows DRAINING, and in the cycle ``rst_done`` is applied. Writes then would
-be undone when the drain ends. ``s_rstn[i]`` reaches the control domain two to
-three ``wb_clk`` cycles late; a write accepted before that is ordered before the
-reset and is undone by it. After any reset, software waits for CTRL.soft_reset = 0
-before it writes TAIL or enable (at power-up about 15 ``wb_clk`` cycles).
+its own reset or ``w_blk_rst_n`` low, and from two to three ``wb_clk`` cycles after an
+``s_rstn[i]`` pulse until stream i has taken and released its framing reset; then
+until the second status snapshot after that (the first may have been captured
+before), then while that snapshot shows DRAINING, and in the cycle a ``rst_done``
+step is applied. Writes then would be undone when the drain ends; a write accepted
+before the window opens is ordered before the reset and is undone by it. A stopped
+stream clock keeps its channel pending until the clock runs. After any reset,
+software waits for CTRL.soft_reset = 0 before it writes TAIL or enable (at power-up
+about 15 ``wb_clk`` cycles after the last release at the rated clocks, up to about six
+periods of a slow stream clock longer).
 
 Writes to read-only registers, on either page, are acknowledged and ignored.
 
@@ -1200,7 +1209,7 @@ Departures from the architecture plan
      - Software reads the cause after it has reset the channel.
    * - A channel leaves DISABLED only once enable has been seen low since its last soft
        reset, and resets the control domain did not request (``wb_rstn``,
-       ``s_rstn[i]``) toggle ``rst_done`` so it clears enable and TAIL (``fdm_chctl``,
+       ``s_rstn[i]``) step ``rst_done`` so it clears enable and TAIL (``fdm_chctl``,
        ``fdm_wb_ch``).
      - Otherwise the core could restart on the old enable and a stale TAIL after such a
        reset (the R17 case).
