@@ -96,9 +96,11 @@ foreach src $all_clks {
   }
 }
 
-# A reset port that feeds another domain's level synchronizer straight from the pin is
-# bounded for the on-chip wire, so the port's own input delay is added to it. The loop
-# covers every reset port, and finds no path where there is none.
+# s_rstn[i] reaches the control domain's level synchronizer through the asynchronous
+# clear of the stream side's reset-taken flop (fdm_rst_taken), whose clear-to-Q arc makes
+# a port-to-wb_clk path. Such a path is bounded for the on-chip wire, so the port's own
+# input delay is added to it. The loop covers every reset port, and finds no path where
+# there is none.
 set reset_clks [dict create aresetn aclk wb_rstn wb_clk]
 for {set i 0} {$i < $num_ch} {incr i} { dict set reset_clks "s_rstn\[$i\]" s_clk$i }
 dict for {port src} $reset_clks {
