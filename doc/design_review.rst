@@ -396,3 +396,65 @@ them, working concrete cases through the proposals. S rows: write slots; B rows:
        torn register could ride in a snapshot).
      - ``top_resets.short_control_reset_pulse``; ``fdm_wb`` ``a_stall_copies``,
        ``a_port_first``
+
+Review of the latency and reset-pending changes
+-----------------------------------------------
+
+Two later changes move the architecture: data grants wait while the W backlog is full
+(W rows), and the control domain's soft-reset pending window follows the stream
+domain's reset-taken level (P rows). Each was reviewed before it was built by a
+reviewer with no part in it, working cycle-by-cycle cases through the proposal; the
+P review found one fault of the existing design (P1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - robot-main, MAX_BURST 2 KiB, the owed count taken a cycle late: two 94-beat
+       bursts are granted in consecutive cycles with W idle, eight records follow, the
+       memory holds 8 waiting AWs and the eighth record's AWVALID comes 96 cycles after
+       its last B. Comparing against the limit minus one largest burst underflows
+       (128 > 16 beats).
+     - high
+     - The count includes the grant of the cycle: per-channel sums from flops beside
+       the arbiter, the grant selects one; the W handshake is registered.
+     - ``fdm_burst`` ``a_owed_exact``, ``a_data_under_cap``;
+       ``top_reclat.records_behind_burst_bunch``
+   * - W2
+     - Records are not capped: one 128-beat burst followed by nine records (two short
+       packets on one channel) fills a memory that takes AWs while fewer than 8 wait;
+       the ninth record's AWVALID comes about 96-130 cycles after its B.
+     - medium
+     - None in the RTL: the bound in the specification carries a MAX_BURST term when
+       eight or more records follow one data burst; the miss at long MAX_BURST is a
+       known issue.
+     - ``make bench`` (``bench_burst_records``, a measurement)
+   * - W3
+     - The bound counts W beats, not cycles: with a 32-beat limit and WREADY low 60 % of
+       the time, eight records behind three 16-beat bursts wait about 80 cycles.
+     - low
+     - WAheadBeats = 16 on both configurations (about 40 cycles in that case).
+     - no committed test under WREADY back-pressure at full load
+   * - P1
+     - Existing design: two ``s_rstn[i]`` pulses 26-41 ns apart at 200 MHz; both drains
+       end between two status captures, the ``rst_done`` toggle cancels, enable and TAIL
+       stay set, the channel stays DISABLED with CTRL.soft_reset 0 and refuses its ring
+       writes (a hang of the channel).
+     - high
+     - ``rst_done`` is a 2-bit gray count (at most three drains end between captures);
+       a drain also waits for the last flush acknowledge to fall.
+     - ``top_pending2.double_stream_reset_pulse``; ``fdm_chctl`` ``a_flush_four_phase``,
+       ``a_rst_done_step``
+   * - P2
+     - The framing reset can be low for one ``s_clk`` period, not two (the pin falls in
+       the setup window of the assert pipeline's first flop, which resolves to 1).
+     - low
+     - The figure is stated as one period; the reset-taken flop also requires the first
+       assert flop high, so it never rises in the cycle the framing reset falls.
+     - ``fdm_rst_taken`` ``a_taken_not_in_reset``, ``a_taken_after_low``
