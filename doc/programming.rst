@@ -121,8 +121,8 @@ CNT_DROP_NODESC and CNT_DROP_RUNT (``top_policy::drop_policy``) and CNT_DROP_BEH
 Soft reset
 ----------
 
-1. Write CTRL with ``soft_reset`` = 1; enable is cleared by the same write, stall and
-   weight are kept.
+1. Write CTRL with ``soft_reset`` = 1 and the stall and weight the channel is to keep
+   (the write sets them like any CTRL write); enable is cleared by the same write.
 2. Poll CTRL until ``soft_reset`` reads 0. Meanwhile the channel drains its writes in
    flight, the FIFO is flushed, and writes of enable = 1, TAIL and the ring registers
    get ERR.
