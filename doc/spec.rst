@@ -1238,9 +1238,9 @@ Departures from the architecture plan
    * - The WRR arbiter grants other requesters out of turn while the turn owner refills
        its sizing pipeline (two cycles after each grant); an owner with no request
        passes the turn (``fdm_burst_arb``). Weights set the shares while write slots or
-       W are the bottleneck and bursts are two beats or longer; with one-beat bursts
-       (one-beat MAX_BURST or packets) grants out of turn take most freed slots and
-       shares tend toward equal.
+       W are the bottleneck and bursts are three beats or longer; with one- or two-beat
+       bursts (MAX_BURST or packets) grants out of turn take many freed slots and shares
+       drift toward equal, the more so with one-beat bursts and the faster W runs.
      - Sizing is two registered stages, so a channel cannot request in the cycles after
        its grant; without fill grants W would idle. WEIGHT still sets the turn length.
    * - In HALTED, records are still written for packets whose data all returned OKAY

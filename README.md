@@ -179,9 +179,10 @@ One line each: what, and why it stands.
 - The completion unit's packet-info store holds 2 x write-slots packets per channel; the
   bound is asserted (`a_pkt_no_overflow`), not proven.
 - WRR weights set the shares while write slots or W are the bottleneck and bursts are
-  two beats or longer; with one-beat bursts (one-beat MAX_BURST or packets) grants out of
-  turn take most freed slots and shares tend toward equal. Other channels get grants out
-  of turn while the owner refills its two-cycle sizing pipeline, so a single channel with
-  bursts under three beats cannot fill W by itself.
+  three beats or longer; with one- or two-beat bursts (MAX_BURST or packets) grants out of
+  turn take many freed slots and shares drift toward equal, the more so with one-beat
+  bursts and the faster W runs. Other channels get grants out of turn while the owner
+  refills its two-cycle sizing pipeline, so a single channel with bursts under three beats
+  cannot fill W by itself.
 - `fdm_hs_sync`'s concurrent assertions miss a launch in the capture edge itself, which
   its formal proof covers.
