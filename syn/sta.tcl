@@ -69,10 +69,11 @@ puts $out "Macros: fakeregfile_128x64 Liberty (its only corner)."
 puts $out "cells $cells  area $area um2  macros $macros"
 puts $out ""
 
-# Every port has its delay, every register its clock, and there is no loop.
+# Every port has its delay, every register its clock, and there is no loop. Unconstrained
+# endpoints also catch an output whose delay names no clock, which -no_output_delay passes.
 set check_file [file rootname $report]_check_setup.txt
 check_setup -verbose -no_input_delay -no_output_delay -no_clock -multiple_clock -loops \
-  -generated_clocks > $check_file
+  -generated_clocks -unconstrained_endpoints > $check_file
 set check [open $check_file]
 set findings [string trim [read $check]]
 close $check
@@ -80,7 +81,7 @@ if {$findings ne ""} {
   close $out
   error "check_setup: $findings"
 }
-puts $out "check_setup: every port has a delay; no unclocked register, loop or multiple clock"
+puts $out "check_setup: no port without a delay, unconstrained endpoint, register without one clock, or loop"
 puts $out ""
 
 # One group per clock for paths inside its domain; max-delay crossings form "path delay".
