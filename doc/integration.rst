@@ -118,8 +118,8 @@ The fakeregfile macro has one Liberty corner, used at both.
 =============================== ========================== ==========================
 figure                          robot-main                 robot-min
 =============================== ========================== ==========================
-cells / area after synthesis    184,188 / 37,220 um^2      56,960 / 8,956 um^2
-aclk setup slack, synthesis     +0.719 ns                  +0.829 ns
+cells / area after synthesis    183,568 / 37,186 um^2      56,635 / 8,935 um^2
+aclk setup slack, synthesis     +0.676 ns                  +0.733 ns
 aclk setup slack, placed        +0.701 ns                  --
 aclk setup slack, routed        --                         +0.648 ns
 hold slack, routed, fast corner --                         +0.014 ns
@@ -127,5 +127,5 @@ routed: DRC / antenna / open    --                         0 / 0 / 0
 instances / utilisation, placed 194,242 / 40.5 %           62,555 / 43.4 % (routed)
 =============================== ========================== ==========================
 
-The routed robot-min figures are of the RTL before this release's review fixes; the
-release RTL was synthesized and timed again (robot-min aclk +0.829 ns) but not laid out.
+The placed and routed figures are of earlier RTL, before the W backlog cap and the
+reset-taken flop; the release RTL was synthesized and timed again but not laid out.

@@ -115,9 +115,9 @@ Each row names the make target that measured it and the commit it measured.
 | formal: tasks PASS; time on 2 cores | 15 of 15; 66 s | | all PASS | `make formal` in `.ci/run` (a05856a) |
 | line / branch / expression / toggle coverage after exclusions; cover points hit | 100 % / 99.8 % (431 of 432) / 98.3 % / 96.0 %; 34 of 37 | 100 % / 99.8 % (440 of 441) / 99.2 % / 96.8 %; 35 of 39 | 100 % / 100 % / reported / 95 %; all | `make cover` (ea9568f) |
 | mutants killed (robot-min; 56 drawn lines and 6 chosen faults) | 55 of 62, 88.7 % (91.7 % without the two proved equivalent) | | 95 % | `make mutants` (3272da4 draw; m54 rerun at 43d3e6c) |
-| synthesized netlist in Icarus from X: control outputs known after reset; short traffic with a DECERR, a soft reset and a re-arm against the model | - | pass (213 s) | pass | `make gl` (43d3e6c) |
-| cells / area / fakeregfile_128x64 macros after synthesis | 184,188 / 37,220 um^2 / 38 | 56,960 / 8,956 um^2 / 2 | - | `make synth` (c21aaf8 main, ea9568f min) |
-| worst setup slack after synthesis, slow corner, ideal clocks, no wires: aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.719 / +3.023 / +5.921 / +0.775 ns | +0.829 / +3.002 / +5.998 / +0.884 ns | >= 0 | `make synth` (c21aaf8 main, ea9568f min) |
+| synthesized netlist in Icarus from X: control outputs known after reset; short traffic with a DECERR, a soft reset and a re-arm against the model | - | pass (220 s) | pass | `make gl` (463499d) |
+| cells / area / fakeregfile_128x64 macros after synthesis | 183,568 / 37,186 um^2 / 38 | 56,635 / 8,935 um^2 / 2 | - | `make synth` (c823e3f) |
+| worst setup slack after synthesis, slow corner, ideal clocks, no wires: aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.676 / +3.005 / +5.904 / +0.748 ns | +0.733 / +3.010 / +6.035 / +0.737 ns | >= 0 | `make synth` (c823e3f) |
 | robot-min routed: setup WNS slow corner aclk / s_clk / wb_clk / crossings; hold WNS fast corner aclk / s_clk / wb_clk; recovery / removal | - | +0.648 / +2.982 / +5.787 / +0.727 ns; +0.014 / +0.021 / +0.038 ns; +1.177 / +0.039 ns (TNS 0 everywhere) | >= 0 | `make pnr` (1dfdb24) |
 | robot-min routed: instances / macros / std-cell area / utilisation; unrouted nets / DRC / antenna; power at the typical corner (default activity) | - | 62,555 / 2 / 8,982 um^2 / 43.4 %; 0 / 0 / 0; 15.9 mW | 0 / 0 / 0 | `make pnr` (1dfdb24) |
 | robot-main placed, not routed (placement parasitics, before clock-tree synthesis): setup WNS slow corner aclk / s_clk (worst of 8) / wb_clk / crossings; instances / macros / utilisation | +0.701 / +2.824 / +5.780 / +0.773 ns; 194,242 / 38 / 40.5 % | - | >= 0 | `make -f syn/pnr.mk place-main` (ea9568f) |
