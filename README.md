@@ -34,7 +34,8 @@ slave holds the registers.
 - Burst engine: weighted round-robin, bursts split at 4 KiB and at MAX_BURST, WSTRB on
   unaligned starts and ends, AW only when the whole burst is in the FIFO, every write slot
   usable (16 writes in flight, 4 on robot-min), counted at grant; a packet's last write
-  slot passes to its completion record, so a record never waits for a slot. A B counts
+  slot passes to its completion record, so a record never waits for a slot; data grants
+  wait while 16 W beats are owed, so few AWs queue ahead of a record's. A B counts
   only against a write whose AW and WLAST have handshaken; any other B is consumed and
   flagged.
 - Descriptor rings of 16-byte descriptors, four prefetched per channel, rejected entries
@@ -48,7 +49,8 @@ slave holds the registers.
   and the control domain have been seen in reset, so no width rule; a stopped stream
   clock costs only its own channel. The other resets reach other domains as synchronized
   levels, reads after `wb_rstn` return the last delivered status, and writes that a reset
-  would undo get ERR while it is pending.
+  would undo get ERR while it is pending, which lasts until the stream side has taken
+  its reset and the drain it causes is done.
 - One register description (`regs/fdm.rdl`, SystemRDL) from which the C headers, the RTL
   constant package, the testbench constants, the register chapter and IP-XACT are
   generated; a FuseSoC core (`fafnir_dma.core`, `fafnir:dma:fafnir_dma:1.0.0`).
@@ -101,19 +103,20 @@ Each row names the make target that measured it and the commit it measured.
 
 | figure | robot-main | robot-min | target | measured by (commit) |
 |---|---|---|---|---|
-| 1,500-byte packets at a beat per stream cycle on every channel, 100-cycle B latency, 50 packets each: stall cycles (TVALID high, TREADY low) / packets dropped or truncated / records or buffers unlike the model | 0 / 0 / 0 | 0 / 0 / 0 | 0 / 0 / 0 | `make test` (`top_bench.throughput`; a05856a) |
-| W-channel utilisation in that run, against the offered load | 0.810 of 0.811 | 0.405 of 0.405 | - | `make test` (`top_bench.throughput`; a05856a) |
-| record AWVALID after the packet's last data B, cycles min / median / max: full load; light load; light load with 50 % AWREADY back-pressure | 6 / 6 / 25; 6 / 6 / 6; 6 / 6 / 10 | 6 / 6 / 6; 6 / 6 / 6; 6 / 6 / 6 | 1..64, every record matched | `make test` (`top_bench`; a05856a) |
-| bytes written outside posted buffers and ring slots under random fault injection; records and buffers unlike the model; W beats without an AW (6 seeds, 166 / 129 faults reached the block) | 0; 0; 0 | 0; 0; 0 | 0 | `make test` (`top_contain.containment`; a05856a) |
-| the same over 50 seeds (1,408 / 1,183 faults reached the block; 1,050 / 859 packets compared) | 0; 0; 0 | 0; 0; 0 | 0 | `make contain` (4faa649, before the review fixes; not rerun) |
-| writes in flight with Bs withheld (a B counted before an AW of its cycle) | 16 of 16 | 4 of 4 | = slots | `make test` (`top_inflight`; a05856a) |
-| saturation: W handshakes per AXI cycle with the streams offering 1.33 x the W rate, B latency 16 / 100, MAX_BURST 256 B / largest | 1.000, 1.000 / 1.000, 1.000 | 1.000, 1.000 / 0.752, 0.945 | (physical limit 1.0) | `make bench` (43d3e6c) |
-| smallest packet lost nowhere at full rate, 100-cycle B: shortest found / every length from (bound set by the write slots) | 256 / 336 B (160 B) | 208 / 320 B (160 B) | - | `make bench` (43d3e6c) |
-| longest B latency with 1,500-byte packets lost nowhere, MAX_BURST 256 B / largest (bound set by the write slots) | 243 / 556 cycles (258 / 796) | 218 / 343 cycles (258 / 433) | 100 | `make bench` (43d3e6c) |
+| 1,500-byte packets at a beat per stream cycle on every channel, 100-cycle B latency, 50 packets each: stall cycles (TVALID high, TREADY low) / packets dropped or truncated / records or buffers unlike the model | 0 / 0 / 0 | 0 / 0 / 0 | 0 / 0 / 0 | `make test` (`top_bench.throughput`; 24db397) |
+| W-channel utilisation in that run, against the offered load | 0.810 of 0.811 | 0.405 of 0.405 | - | `make test` (`top_bench.throughput`; 24db397) |
+| record AWVALID after the packet's last data B, cycles min / median / max: full load; full load with 2,048-byte buffers at random 4-byte offsets and a memory that takes an AW only while fewer than 8 wait for W; packets ending together on every channel behind bunched bursts (max); light load; light load with 50 % AWREADY back-pressure | 6 / 6 / 6; 6 / 6 / 6; 8; 6 / 6 / 6; 6 / 6 / 9 | 6 / 6 / 6; 6 / 6 / 6; 6; 6 / 6 / 6; 6 / 6 / 6 | 1..64, every record matched | `make test` (`top_bench`, `top_reclat`; 24db397) |
+| bytes written outside posted buffers and ring slots under random fault injection; records and buffers unlike the model; W beats without an AW (6 seeds, 170 / 129 faults reached the block) | 0; 0; 0 | 0; 0; 0 | 0 | `make test` (`top_contain.containment`; 24db397) |
+| the same over 50 seeds (1,442 / 1,183 faults reached the block; 1,030 / 983 packets compared) | 0; 0; 0 | 0; 0; 0 | 0 | `make contain` (463499d) |
+| writes in flight with Bs withheld (a B counted before an AW of its cycle) | 16 of 16 | 4 of 4 | = slots | `make test` (`top_inflight`; 24db397) |
+| saturation: W handshakes per AXI cycle with the streams offering 1.33 x the W rate, B latency 16 / 100, MAX_BURST 256 B / largest | 1.000, 1.000 / 1.000, 1.000 | 1.000, 0.999 / 0.753, 0.896 | (physical limit 1.0) | `make bench` (463499d) |
+| smallest packet lost nowhere at full rate, 100-cycle B: shortest found / every length from (bound set by the write slots) | 208 / 320 B (160 B) | 208 / 320 B (160 B) | - | `make bench` (463499d) |
+| longest B latency with 1,500-byte packets lost nowhere, MAX_BURST 256 B / largest (bound set by the write slots) | 243 / 706 cycles (258 / 796) | 218 / 356 cycles (258 / 433) | 100 | `make bench` (463499d) |
+| record AWVALID after the last data B at the throughput load with unaligned buffers and the 8-AW memory, max cycles at MAX_BURST 256 B / 1 KiB / 2 KiB (robot-min 256 / 512 B); nine records falling due behind one 2,048-byte burst, max | 6 / 6 / 6; 118 | 6 / 6; - | 1..64 | `make bench` (463499d) |
 | `make test`: passed / failed / known failures; time on 2 workers | 105 / 0 / 0; 7 min 27 s | | all pass | `.ci/run` (a05856a) |
 | `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): lint, elab, formal, doc, FuseSoC lint, test | 9 min 29 s | | about 12 min | `.ci/run` (a05856a) |
 | formal: tasks PASS; time on 2 cores | 15 of 15; 66 s | | all PASS | `make formal` in `.ci/run` (a05856a) |
-| line / branch / expression / toggle coverage after exclusions; cover points hit | 100 % / 99.8 % (431 of 432) / 98.3 % / 96.0 %; 34 of 37 | 100 % / 99.8 % (440 of 441) / 99.2 % / 96.8 %; 35 of 39 | 100 % / 100 % / reported / 95 %; all | `make cover` (ea9568f) |
+| line / branch / expression / toggle coverage after exclusions; cover points hit | 100 % / 100 % (440 of 440) / 98.5 % / 96.0 %; 37 of 40 | 100 % / 100 % (449 of 449) / 99.2 % / 96.8 %; 38 of 42 | 100 % / 100 % / reported / 95 %; all | `make cover` (463499d, with `top_cover_extra` of cb79d45 merged in) |
 | mutants killed (robot-min; 56 drawn lines and 6 chosen faults) | 55 of 62, 88.7 % (91.7 % without the two proved equivalent) | | 95 % | `make mutants` (3272da4 draw; m54 rerun at 43d3e6c) |
 | synthesized netlist in Icarus from X: control outputs known after reset; short traffic with a DECERR, a soft reset and a re-arm against the model | - | pass (220 s) | pass | `make gl` (463499d) |
 | cells / area / fakeregfile_128x64 macros after synthesis | 183,568 / 37,186 um^2 / 38 | 56,635 / 8,935 um^2 / 2 | - | `make synth` (c823e3f) |
@@ -128,10 +131,10 @@ Each row names the make target that measured it and the commit it measured.
 
 One line each: what, and why it stands.
 
-- `make cover` misses two of its targets: one branch (`fdm_chctl`, a soft-reset request
-  arriving while DRAINING: no test of the final suite reaches it) and five cover points
-  (`c_rec_drop`, `c_release_many` and `c_late_channel` on both configurations,
-  `c_fetch_window_full` on robot-min), listed by the report; `c_status_full` and
+- `make cover` misses its cover-point target: `c_rec_drop` and `c_release_many` (a reset
+  aligned to a packet's last B; no test aligns one) and `c_late_channel` (no committed
+  test stops a stream clock) on both configurations, `c_fetch_window_full` on robot-min
+  (no robot-min seed fills the fetch window), listed by the report; `c_status_full` and
   `c_all_rec_due` are excluded as unreachable as built (the status FIFO is as deep as the
   four prefetch slots, so a last beat never meets it full; records fall due one per cycle).
 - `make mutants` kills 55 of 62 (88.7 %, target 95 %); five survivors are not resolved as
@@ -159,17 +162,19 @@ One line each: what, and why it stands.
 - A stream clock stopped (or slower than about 0.4 MHz) during `aresetn`, which leaves
   its channel in reset until the clock runs, is not exercised by any committed test
   (design review R40); stream clocks are tested at 200, 20 and 10 MHz and randomized.
-- At the largest MAX_BURST (2,048 bytes, robot-main) the record latency misses its
-  target: records up to 91 cycles after their last B at the throughput target's load,
-  where the memory takes 8 AWs ahead of their W and a record's AW queues behind long data
-  bursts (`make bench`); at the 256-byte reset value the maximum is 25.
+- Records that fall due behind one long data burst can miss the latency target: with
+  MAX_BURST 2,048 bytes on robot-main, nine records behind one 128-beat burst, at a memory
+  that takes an AW only while fewer than 8 wait for W, reach 118 cycles (`make bench`).
+  Records are not held by the W backlog cap, so the memory's AW queue fills behind the
+  burst. At the throughput load the maximum is 6 cycles at every MAX_BURST measured
+  (256 B to 2 KiB, unaligned buffers).
 - `make bench` figures fall more than 10 % short of the write-slot bounds for the B-latency
-  tolerance (robot-main 556 of 796 cycles at 2,048-byte bursts; robot-min 218 of 258 and
-  343 of 433) and robot-min's saturation at 100-cycle B (0.752 / 0.945): each write holds its slot
-  about 20 cycles longer than the B latency (the record's W and the B path), which the
-  bound leaves out.
-- `make contain` (50 seeds) ran on the RTL before the review fixes and was not rerun;
-  `make test`'s six seeds ran on the release RTL.
+  tolerance (robot-main 706 of 796 cycles at 2,048-byte bursts; robot-min 218 of 258 and
+  356 of 433) and robot-min's saturation at 100-cycle B (0.753 / 0.896): each write holds
+  its slot about 20 cycles longer than the B latency (the record's W and the B path),
+  which the bound leaves out. The W backlog cap costs robot-min's 512-byte saturation
+  point 5 % (0.945 with the cap off, in a scratch run): a long burst's grant waits until
+  fewer than 16 beats are owed.
 - Not built: keeping a claimed descriptor's address and length outside the four prefetch
   slots, which would let the FIFO absorb longer bursts of short packets (about 6 packets
   of 64 bytes per channel today; the steady-state smallest packet is set by the write
