@@ -95,8 +95,8 @@ a read hits a row written since the write-domain reset and not one whose write c
 edge falls in the read clock cycle ending at the read edge.
 
 MAX_BURST resets to 256 bytes. Longer bursts tolerate a slower memory (``make bench``,
-robot-main, 1,500-byte packets at full rate: 213 cycles of B latency at 256 bytes, 431
-at 1,024, 548 at 2,048), but a record's AW still follows the AWs granted before it:
+robot-main, 1,500-byte packets at full rate: 243 cycles of B latency at 256 bytes, 706
+at 2,048), but a record's AW still follows the AWs granted before it:
 when eight or more records follow one data burst into a memory that holds AWREADY low
 with 8 AWs waiting for W, the last record waits for that whole burst (*Record latency*
 in `Packet path in brief`_), which above 256 bytes can pass the 64-cycle target. 256
