@@ -35,7 +35,9 @@ as such and replaced on the same line). ``k01``-``k06`` are chosen by hand for f
 kinds the draw did not reach: a 4 KiB split and a MAX_BURST clamp off by one, the
 RUNT_MIN compare, the ring window, record-before-data priority and a gray-code bit.
 Among the drawn faults are flipped conditions, off-by-one bounds, dropped and wrong
-resets, stuck handshakes (AWVALID, BREADY, RREADY paths) and WSTRB bits.
+resets, stuck handshakes (AWVALID, BREADY, RREADY paths) and WSTRB bits. Line numbers
+follow the RTL as it is now; no row is on the W backlog cap of ``fdm_burst``, which is
+newer than the draw.
 
 Run
 ---
@@ -52,16 +54,12 @@ own Verilator build.
 Results
 -------
 
-Run with ``fdm_mutants.py run`` on robot-min, two mutants at a time (34 minutes;
-m23 and m54 again with ``--ids`` once their new cases were written),
-while a layout run held 18.6 GB, so a test started only with 3.5 GB available (the
-script's default is 6) and stopped below 2 GB. Two modules were left out of every
-row because they fail on the unmutated merged RTL: ``top_contain`` (assertion
-``a_wait_bound`` in ``fdm_burst_arb``), ``top_wrap`` (``counters_wrap``, and
-``head_wrap`` with assertion ``a_tok_idx_behind_fetch``); one case each of
-``top_corners`` and ``top_resets`` fails unmutated too and counts for no mutant. These
-failures were test and assertion faults, fixed since; the mutants were not run
-again with those modules.
+Run with ``make mutants`` on robot-min, two mutants at a time, in 37 minutes (about 5
+of them the baseline) beside a layout run; the script's guard starts a test only with
+6 GB available and stops it below 2 GB. Every module named in the table passes
+unmutated, ``top_contain`` and ``top_wrap`` included. The modules last in each row
+(``top_wrap``, ``top_reclat``, ``top_contain``, ``top_pending2``, ``top_pending``) are
+the first to fail for no mutant, and the seven survivors pass them.
 
 =========== ======= ====== ==============================================
 unit        mutants killed first failing module (mutants)
@@ -77,15 +75,15 @@ cpl         10      9      ``top_single`` (3), ``top_errors`` (4),
 wb          12      11     ``top_single`` (3), ``top_irq`` (2), ``top_glb``
                            (2), ``top_regs``, ``top_regmap``, ``top_wb_pipe``,
                            ``top_resets``
-control     34      31
+control     34      32
 datapath    28      23
-all         62      55     24 by an assertion, 8 by the watchdog, 23 by a
+all         62      55     25 by an assertion, 7 by the watchdog, 23 by a
                            test's check
 =========== ======= ====== ==============================================
 
-**Kill ratio: 55 of 62, 88.7 %** (drawn lines alone: 49 of 56, 87.5 %), with m23 and
-m54 killed by the tests added for them; the target is 95 %, so it is missed. Leaving out
-m34 and m52, proved equivalent by eqy (below), gives 55 of 60, 91.7 %.
+**Kill ratio: 55 of 62, 88.7 %** (drawn lines alone: 49 of 56, 87.5 %); the target is
+95 %, so it is missed. Leaving out m34 and m52, proved equivalent by eqy (below), gives
+55 of 60, 91.7 %.
 
 Survivors
 ---------
@@ -98,7 +96,9 @@ named nets unmatched so that the partition reading them is proved whole:
 
    dv/mutants/fdm_mutants.py eqy m52 'fdm_chctl$fdm_top_min.u_top.u_cpl.gen_ch[0].u_chctl' \
        --nomatch poison_idx_q --nomatch poison_hit_q --nomatch err_idx
-   dv/mutants/fdm_mutants.py eqy m34 'fdm_wb$fdm_top_min.u_top.u_wb' --regs-only --jobs 3
+   dv/mutants/fdm_mutants.py eqy m34 'fdm_wb$fdm_top_min.u_top.u_wb' --regs-only --jobs 2
+
+Both proofs pass on the RTL of this run (m52 in 1 minute, m34 in 4).
 
 ===== ================================ ================================================
 id    fault                            resolution
@@ -111,18 +111,6 @@ m34   ``fdm_wb`` alignment checks      Proved equivalent by eqy (``fdm_wb``, cut
       only address bit 0               its flops): an offset 2 from a register decodes
                                        to no register, so ERR follows anyway and the
                                        page's write enable stays low.
-m54   ``fdm_chctl`` ``pkt_idx_q`` not  Killed by the new case ``top_errors.data_error_
-      cleared at the flush end         index_after_soft_reset``: a data error after a
-                                       soft reset reports ERR_INDEX counted from before
-                                       the reset. The case first failed on the unmutated
-                                       RTL through a model fault (a descriptor written
-                                       over a ring slot kept the old record expected);
-                                       with the model fixed it passes there.
-m23   ``fdm_wb_ch`` TAIL resets to 1   Killed by the new case ``top_resets.tail_right_
-                                       after_control_reset``: ``wb_rstn`` alone leaves
-                                       the block reset alone, so the mutant's TAIL reads
-                                       1 until the drain's ``rst_done`` clears it. The
-                                       case passes on the unmutated RTL.
 m43   ``fdm_desc`` round-robin mask    Waived: descriptor reads become fixed-priority
       becomes "channels below"         among channels. The specification fixes no
                                        order for them and no value written changes;

@@ -36,17 +36,19 @@ DRAW_DATAPATH = 26  # first datapath lines in shuffled order
 # Tests that cover each unit, cheap ones first; a mutant stops at the first that fails.
 UNIT_TESTS = {
     "ingress": "unit_pkt,top_ingress,top_single,top_small,top_corners,top_policy,top_cases,"
-               "top_errors,top_reset,top_resets",
+               "top_errors,top_reset,top_resets,top_wrap,top_contain",
     "pktfifo": "unit_pkt,top_single,top_small,top_corners,top_policy,top_cases,top_clocks,"
-               "top_bench,top_reset,top_resets",
-    "desc": "top_single,top_boundary,top_addr,top_errors,top_cases,top_corners,top_reset,"
-            "top_glb,top_multi,top_resets",
+               "top_bench,top_reset,top_resets,top_contain",
+    "desc": "top_single,top_boundary,top_addr,top_errors,top_cases,top_policy,top_corners,"
+            "top_reset,top_glb,top_multi,top_resets,top_wrap,top_contain",
     "burst": "top_single,top_small,top_boundary,top_addr,top_arb,top_cases,top_multi,"
-             "top_inflight,top_bench,top_corners,top_errors,top_reset",
+             "top_inflight,top_bench,top_corners,top_errors,top_reset,top_reclat,"
+             "top_contain",
     "cpl": "top_single,top_errors,top_cases,top_corners,top_reset,top_inflight,top_glb,"
-           "top_bench,top_irq,top_resets",
-    "wb": "top_single,top_regmap,top_regs,top_wb_pipe,top_irq,top_policy,top_glb,"
-          "top_reset,top_resets,top_errors,top_clocks",
+           "top_bench,top_irq,top_resets,top_wrap,top_reclat,top_contain,top_pending2,"
+           "top_pending",
+    "wb": "top_single,top_regmap,top_regs,top_wb_pipe,top_irq,top_policy,top_glb,top_reset,"
+          "top_resets,top_errors,top_clocks,top_wrap,top_pending2,top_pending",
 }
 
 COLUMNS = ["id", "unit", "file", "line", "class", "cfg", "tests", "old", "new", "result"]
