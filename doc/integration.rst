@@ -59,8 +59,11 @@ Crossing constraints
 ``syn/fdm.sdc`` carries them:
 
 * One clock per port: ``aclk``, ``wb_clk`` and ``s_clk<i>`` for every channel, with input
-  and output delays of 30 % of the period on every port, each against its own domain's
-  clock.
+  and output delays of 30 % of the period on every port for setup, each against its own
+  domain's clock. For hold, a neighbouring register at the fast corner: inputs change no
+  earlier than 30 ps after the edge (its clock-to-Q), outputs must hold 40 ps (its hold
+  time). A BUFx2 drives every input but the clocks; every output drives 4 fF. Replace
+  these with the neighbours' real figures.
 * The domains are one asynchronous clock group with ``-allow_paths``: the crossing paths
   stay timed, where a plain asynchronous group would cut them.
 * Every path between two clocks is bounded by ``set_max_delay -ignore_clock_latency`` to
@@ -108,7 +111,7 @@ Measured by the make targets (the README gives the commit of each figure):
 * ``make synth``: both configurations, stock OpenROAD flow synthesis for ASAP7, then
   OpenSTA at the slow corner before placement (ideal clocks, no wire load);
 * ``make pnr``: robot-min through placement, clock trees, routing and timing with
-  extracted parasitics, setup at the slow corner and hold at the fast corner;
+  extracted parasitics, setup and hold at the slow and the fast corner;
 * ``make -f syn/pnr.mk place-main``: robot-main through placement only (a routed design
   of its size needs more memory than the machines it was built on), timed from
   placement parasitics before clock-tree synthesis.
