@@ -258,6 +258,7 @@ class FdmEnv:
         self.addr_base = 0     # rings and buffers go at addr_base + the regions above
         self._regions = {}     # addr_base -> end of its buffers, for bases left behind
         self.packets_seen = {ch: 0 for ch in range(self.cfg.num_ch)}
+        self.s_clocks = {}     # ch -> cocotb Clock of a fixed-period stream clock
 
     # ---------------------------------------------------------------- start-up
 
@@ -293,7 +294,8 @@ class FdmEnv:
                 cocotb.start_soon(JitterClock(clk, period[0], period[1],
                                               self.seed * 31 + ch).run())
             else:
-                Clock(clk, period, unit="ns").start()
+                self.s_clocks[ch] = Clock(clk, period, unit="ns")
+                self.s_clocks[ch].start()
         cocotb.log.info("cfg=%s s_clk=%s", self.cfg.name, self.s_clk)
 
         self.mem = FdmMemory(dut, self.cfg, dut.aclk, dut.aresetn, self.seed)
