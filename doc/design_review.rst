@@ -341,7 +341,7 @@ the specification, that fails on the RTL as reviewed.
      - medium
      - After 4096 ``aclk`` cycles the core and control leave reset without that channel;
        it stays in reset and reads as soft reset pending until its clock runs.
-     - no committed test; ``fdm_rst_seq`` ``a_ch_after_seen`` and cover ``c_late_channel``
+     - ``top_late_channel.stream_clock_stopped_through_aresetn``; ``fdm_rst_seq`` ``a_ch_after_seen`` and cover ``c_late_channel``
 
 Review of the code-review changes
 ---------------------------------

@@ -792,6 +792,12 @@ lists tests; it records no results.
      - ``top_resets_runt::short_block_reset_pulse``
    * - soft reset pending until a slow stream domain's reset is done: ``s_rstn`` shorter than a 4-20 MHz period, short power-ups at 1-4 MHz; re-arm at the first 0
      - ``top_pending::slow_stream_reset_rearm``, ``slow_stream_powerup``
+   * - two ``s_rstn`` pulses 10-80 ns apart: both drains end between two status captures, enable and TAIL cleared, re-arm works
+     - ``top_pending2::double_stream_reset_pulse``
+   * - a stream clock stopped through ``aresetn``: its channel left behind, pending and DRAINING, the others run; back when the clock runs (R40)
+     - ``top_late_channel::stream_clock_stopped_through_aresetn``
+   * - a soft-reset request that reaches the core while it drains for ``s_rstn``
+     - ``top_cover_extra::request_reaches_core_in_drain``
    * - stray B while its write's AW is held back; with the data's B DECERR; four in a row (R32)
      - ``top_glb::stray_b_while_aw_held``, ``stray_b_while_aw_held_data_decerr``, ``four_stray_bs_while_aw_held``
    * - ring passing the top of the address space refused; ring ending at it works (R33)

@@ -355,6 +355,8 @@ class FdmEnv:
         self.dut.aresetn.value = 0
         await Timer(int(ns or self.slowest_ns() * 4), unit="ns")
         self.dut.aresetn.value = 1
+        for ch in range(self.cfg.num_ch):
+            self.tail[ch] = 0  # the block reset clears TAIL; CTRL keeps all but enable
 
     async def pulse_wb_rstn(self, ns=None):
         open_now = [ch for ch, mon in self.monitors.items() if mon.open]  # framing is kept

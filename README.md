@@ -132,9 +132,11 @@ Each row names the make target that measured it and the commit it measured.
 One line each: what, and why it stands.
 
 - `make cover` misses its cover-point target: `c_rec_drop` and `c_release_many` (a reset
-  aligned to a packet's last B; no test aligns one) and `c_late_channel` (no committed
-  test stops a stream clock) on both configurations, `c_fetch_window_full` on robot-min
-  (no robot-min seed fills the fetch window), listed by the report; `c_status_full` and
+  aligned to a packet's last B; no test aligns one) on both configurations,
+  `c_fetch_window_full` on robot-min (no robot-min seed fills the fetch window), and
+  `c_late_channel` on both, which `top_late_channel` (a stream clock stopped through
+  `aresetn`, added after that run) reaches: a coverage build of its draft counted it;
+  listed by the report; `c_status_full` and
   `c_all_rec_due` are excluded as unreachable as built (the status FIFO is as deep as the
   four prefetch slots, so a last beat never meets it full; records fall due one per cycle).
 - `make mutants` kills 55 of 62 (88.7 %, target 95 %); five survivors are not resolved as
@@ -159,9 +161,6 @@ One line each: what, and why it stands.
   come before clock-tree synthesis and hold repair (15 macro write-data pins at -2 ps
   at the fast corner), so the target exits non-zero on them; recovery/removal and setup
   meet.
-- A stream clock stopped (or slower than about 0.4 MHz) during `aresetn`, which leaves
-  its channel in reset until the clock runs, is not exercised by any committed test
-  (design review R40); stream clocks are tested at 200, 20 and 10 MHz and randomized.
 - Records that fall due behind one long data burst can miss the latency target: with
   MAX_BURST 2,048 bytes on robot-main, nine records behind one 128-beat burst, at a memory
   that takes an AW only while fewer than 8 wait for W, reach 118 cycles (`make bench`).
