@@ -103,19 +103,19 @@ Each row names the make target that measured it and the commit it measured.
 
 | figure | robot-main | robot-min | target | measured by (commit) |
 |---|---|---|---|---|
-| 1,500-byte packets at a beat per stream cycle on every channel, 100-cycle B latency, 50 packets each: stall cycles (TVALID high, TREADY low) / packets dropped or truncated / records or buffers unlike the model | 0 / 0 / 0 | 0 / 0 / 0 | 0 / 0 / 0 | `make test` (`top_bench.throughput`; 24db397) |
-| W-channel utilisation in that run, against the offered load | 0.810 of 0.811 | 0.405 of 0.405 | - | `make test` (`top_bench.throughput`; 24db397) |
-| record AWVALID after the packet's last data B, cycles min / median / max: full load; full load with 2,048-byte buffers at random 4-byte offsets and a memory that takes an AW only while fewer than 8 wait for W; packets ending together on every channel behind bunched bursts (max); light load; light load with 50 % AWREADY back-pressure | 6 / 6 / 6; 6 / 6 / 6; 8; 6 / 6 / 6; 6 / 6 / 9 | 6 / 6 / 6; 6 / 6 / 6; 6; 6 / 6 / 6; 6 / 6 / 6 | 1..64, every record matched | `make test` (`top_bench`, `top_reclat`; 24db397) |
-| bytes written outside posted buffers and ring slots under random fault injection; records and buffers unlike the model; W beats without an AW (6 seeds, 170 / 129 faults reached the block) | 0; 0; 0 | 0; 0; 0 | 0 | `make test` (`top_contain.containment`; 24db397) |
+| 1,500-byte packets at a beat per stream cycle on every channel, 100-cycle B latency, 50 packets each: stall cycles (TVALID high, TREADY low) / packets dropped or truncated / records or buffers unlike the model | 0 / 0 / 0 | 0 / 0 / 0 | 0 / 0 / 0 | `make test` (`top_bench.throughput`; cfdb24b) |
+| W-channel utilisation in that run, against the offered load | 0.810 of 0.811 | 0.405 of 0.405 | - | `make test` (`top_bench.throughput`; cfdb24b) |
+| record AWVALID after the packet's last data B, cycles min / median / max: full load; full load with 2,048-byte buffers at random 4-byte offsets and a memory that takes an AW only while fewer than 8 wait for W; packets ending together on every channel behind bunched bursts (max); light load; light load with 50 % AWREADY back-pressure | 6 / 6 / 6; 6 / 6 / 6; 8; 6 / 6 / 6; 6 / 6 / 9 | 6 / 6 / 6; 6 / 6 / 6; 6; 6 / 6 / 6; 6 / 6 / 6 | 1..64, every record matched | `make test` (`top_bench`, `top_reclat`; cfdb24b) |
+| bytes written outside posted buffers and ring slots under random fault injection; records and buffers unlike the model; W beats without an AW (6 seeds, 170 / 129 faults reached the block) | 0; 0; 0 | 0; 0; 0 | 0 | `make test` (`top_contain.containment`; cfdb24b) |
 | the same over 50 seeds (1,442 / 1,183 faults reached the block; 1,030 / 983 packets compared) | 0; 0; 0 | 0; 0; 0 | 0 | `make contain` (463499d) |
-| writes in flight with Bs withheld (a B counted before an AW of its cycle) | 16 of 16 | 4 of 4 | = slots | `make test` (`top_inflight`; 24db397) |
+| writes in flight with Bs withheld (a B counted before an AW of its cycle) | 16 of 16 | 4 of 4 | = slots | `make test` (`top_inflight`; cfdb24b) |
 | saturation: W handshakes per AXI cycle with the streams offering 1.33 x the W rate, B latency 16 / 100, MAX_BURST 256 B / largest | 1.000, 1.000 / 1.000, 1.000 | 1.000, 0.999 / 0.753, 0.896 | (physical limit 1.0) | `make bench` (463499d) |
 | smallest packet lost nowhere at full rate, 100-cycle B: shortest found / every length from (bound set by the write slots) | 208 / 320 B (160 B) | 208 / 320 B (160 B) | - | `make bench` (463499d) |
 | longest B latency with 1,500-byte packets lost nowhere, MAX_BURST 256 B / largest (bound set by the write slots) | 243 / 706 cycles (258 / 796) | 218 / 356 cycles (258 / 433) | 100 | `make bench` (463499d) |
 | record AWVALID after the last data B at the throughput load with unaligned buffers and the 8-AW memory, max cycles at MAX_BURST 256 B / 1 KiB / 2 KiB (robot-min 256 / 512 B); nine records falling due behind one 2,048-byte burst, max | 6 / 6 / 6; 118 | 6 / 6; - | 1..64 | `make bench` (463499d) |
-| `make test`: passed / failed / known failures; time on 2 workers | 105 / 0 / 0; 7 min 27 s | | all pass | `.ci/run` (a05856a) |
-| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): lint, elab, formal, doc, FuseSoC lint, test | 9 min 29 s | | about 12 min | `.ci/run` (a05856a) |
-| formal: tasks PASS; time on 2 cores | 15 of 15; 66 s | | all PASS | `make formal` in `.ci/run` (a05856a) |
+| `make test`: passed / failed / known failures; time on 2 workers | 115 / 0 / 0; 8 min 13 s | | all pass | `.ci/run` (cfdb24b) |
+| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`, beside a layout run): lint, elab, formal, doc, FuseSoC lint, test | 10 min 12 s | | about 12 min | `.ci/run` (cfdb24b) |
+| formal: tasks PASS; time on 2 cores | 15 of 15; 63 s | | all PASS | `make formal` in `.ci/run` (cfdb24b) |
 | line / branch / expression / toggle coverage after exclusions; cover points hit | 100 % / 100 % (440 of 440) / 98.5 % / 96.0 %; 37 of 40 | 100 % / 100 % (449 of 449) / 99.2 % / 96.8 %; 38 of 42 | 100 % / 100 % / reported / 95 %; all | `make cover` (463499d, with `top_cover_extra` of cb79d45 merged in) |
 | mutants killed (robot-min; 56 drawn lines and 6 chosen faults) | 55 of 62, 88.7 % (91.7 % without the two proved equivalent) | | 95 % | `make mutants` (3272da4 draw; run at 1685669) |
 | synthesized netlist in Icarus from X: control outputs known after reset; short traffic with a DECERR, a soft reset and a re-arm against the model | - | pass (220 s) | pass | `make gl` (463499d) |
