@@ -124,11 +124,12 @@ figure                          robot-main                 robot-min
 cells / area after synthesis    183,568 / 37,186 um^2      56,635 / 8,935 um^2
 aclk setup slack, synthesis     +0.676 ns                  +0.733 ns
 aclk setup slack, placed        +0.701 ns                  --
-aclk setup slack, routed        --                         +0.648 ns
-hold slack, routed, fast corner --                         +0.014 ns
+aclk setup slack, routed        --                         +0.524 ns
+hold slack, routed, fast corner --                         +0.012 ns
 routed: DRC / antenna / open    --                         0 / 0 / 0
-instances / utilisation, placed 194,242 / 40.5 %           62,555 / 43.4 % (routed)
+instances / utilisation, placed 194,242 / 40.5 %           69,142 / 45.2 % (routed)
 =============================== ========================== ==========================
 
-The placed and routed figures are of earlier RTL, before the W backlog cap and the
-reset-taken flop; the release RTL was synthesized and timed again but not laid out.
+The routed robot-min figures are of the release RTL and constraints. The placed
+robot-main figures are of earlier RTL and an SDC without port hold constraints; it was
+not placed again.

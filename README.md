@@ -121,9 +121,10 @@ Each row names the make target that measured it and the commit it measured.
 | synthesized netlist in Icarus from X: control outputs known after reset; short traffic with a DECERR, a soft reset and a re-arm against the model | - | pass (220 s) | pass | `make gl` (463499d) |
 | cells / area / fakeregfile_128x64 macros after synthesis | 183,568 / 37,186 um^2 / 38 | 56,635 / 8,935 um^2 / 2 | - | `make synth` (c823e3f) |
 | worst setup slack after synthesis, slow corner, ideal clocks, no wires: aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.676 / +3.005 / +5.904 / +0.748 ns | +0.733 / +3.010 / +6.035 / +0.737 ns | >= 0 | `make synth` (c823e3f) |
-| robot-min routed: setup WNS slow corner aclk / s_clk / wb_clk / crossings; hold WNS fast corner aclk / s_clk / wb_clk; recovery / removal | - | +0.648 / +2.982 / +5.787 / +0.727 ns; +0.014 / +0.021 / +0.038 ns; +1.177 / +0.039 ns (TNS 0 everywhere) | >= 0 | `make pnr` (1dfdb24) |
-| robot-min routed: instances / macros / std-cell area / utilisation; unrouted nets / DRC / antenna; power at the typical corner (default activity) | - | 62,555 / 2 / 8,982 um^2 / 43.4 %; 0 / 0 / 0; 15.9 mW | 0 / 0 / 0 | `make pnr` (1dfdb24) |
-| robot-main placed, not routed (placement parasitics, before clock-tree synthesis): setup WNS slow corner aclk / s_clk (worst of 8) / wb_clk / crossings; instances / macros / utilisation | +0.701 / +2.824 / +5.780 / +0.773 ns; 194,242 / 38 / 40.5 % | - | >= 0 | `make -f syn/pnr.mk place-main` (ea9568f) |
+| robot-min routed: setup WNS aclk / s_clk (worse channel) / wb_clk / crossings, slow; fast corner | - | +0.524 / +2.196 / +5.522 / +0.631 ns; +1.034 / +2.916 / +6.340 / +1.375 ns | >= 0 | `make pnr` (24db397) |
+| robot-min routed: hold WNS aclk / s_clk / wb_clk, slow; fast corner (ports with min delays, drive and load); recovery / removal, worse corner | - | +0.076 / +0.085 / +0.085 ns; +0.012 / +0.018 / +0.038 ns; +1.054 / +0.034 ns (TNS 0 everywhere) | >= 0 | `make pnr` (24db397) |
+| robot-min routed: instances / macros / std-cell area / utilisation; unrouted nets / DRC / antenna; power at the typical corner (default activity); run time, router peak memory | - | 69,142 / 2 / 9,526 um^2 / 45.2 %; 0 / 0 / 0; 17.9 mW; 2 h 1 min on 4 threads, 21.3 GB | 0 / 0 / 0 | `make pnr` (24db397) |
+| robot-main placed, not routed (placement parasitics, before clock-tree synthesis; RTL and SDC before the W cap, the reset-taken flop and the port hold constraints): setup WNS slow corner aclk / s_clk (worst of 8) / wb_clk / crossings; instances / macros / utilisation | +0.701 / +2.824 / +5.780 / +0.773 ns; 194,242 / 38 / 40.5 % | - | >= 0 | `make -f syn/pnr.mk place-main` (ea9568f) |
 
 `make test` prints the benchmark lines as `BENCH ...`; a target it misses fails the test.
 
@@ -147,17 +148,17 @@ One line each: what, and why it stands.
   solvers did not finish); it is asserted in every simulation. The CDC FIFO proof assumes
   that a flush request waits for the previous acknowledge to fall, which rests on soft
   resets being far apart and is not enforced in `fdm_pktfifo`.
-- `make pnr` routed the RTL of 1dfdb24, before this release's review fixes; the release
-  RTL is synthesized and timed before placement only (robot-min aclk +0.829 ns). A
-  layout takes about 2.5 hours and most of the memory, and was not rerun.
-- In the routed robot-min, 384 drivers of the `s_clk` clock trees have no extracted
-  parasitics (their escaped bus names in the SPEF do not match the database; the flow's
-  own final report has the same warnings), so `s_clk` hold (+21 ps) and setup are timed
-  without those nets' wire RC.
+- In the routed robot-min, 585 drivers have no extracted parasitics, 394 of them in the
+  `s_clk` clock trees (their escaped bus names in the SPEF do not match the database; the
+  flow's own final report has the same warnings; the other 191 were not examined), so
+  `s_clk` hold (+18 ps at the fast corner) and setup are timed without those nets' wire
+  RC.
 - The fakeregfile macro's Liberty view has one corner; every slow- and fast-corner figure
   uses it as it is.
 - robot-main is not routed: a routed design of its size needs more memory than these
-  machines have. It was placed (`make -f syn/pnr.mk place-main`); its hold figures there
+  machines have (robot-min's router alone peaked at 21.3 GB of 24). It was placed
+  (`make -f syn/pnr.mk place-main`) on earlier RTL and the earlier SDC, and not placed
+  again with the release RTL and the port hold constraints; its hold figures there
   come before clock-tree synthesis and hold repair (15 macro write-data pins at -2 ps
   at the fast corner), so the target exits non-zero on them; recovery/removal and setup
   meet.
