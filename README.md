@@ -146,8 +146,9 @@ One line each: what, and why it stands.
   cannot prove them at the top level where they hold (`doc/mutants.rst`).
 - The arbiter's bounded wait is proved for 2 and 4 channels, not for robot-main's 8 (the
   solvers did not finish); it is asserted in every simulation. The CDC FIFO proof assumes
-  that a flush request waits for the previous acknowledge to fall, which rests on soft
-  resets being far apart and is not enforced in `fdm_pktfifo`.
+  that a flush request waits for the previous acknowledge to fall; `fdm_chctl` starts a
+  flush only then (asserted, `a_flush_four_phase`, in simulation), but `fdm_pktfifo`
+  itself does not enforce it and no proof covers the two together.
 - In the routed robot-min, 585 drivers have no extracted parasitics, 394 of them in the
   `s_clk` clock trees (their escaped bus names in the SPEF do not match the database; the
   flow's own final report has the same warnings; the other 191 were not examined), so
