@@ -1028,9 +1028,9 @@ Scope and assumptions:
   flush tasks drive the clears as ``fdm_pktfifo`` does: the stream side clears on the
   synchronized request, the core side once that is acknowledged, and the request falls
   only after the core's clear, held two cycles, saw the stream pointer at zero. A new
-  request waits for the acknowledge to fall (four-phase); without that, a request
-  raised right after a flush clears the core side at once and can take a stale zero
-  for done.
+  request waits for the acknowledge to fall (four-phase), as ``fdm_chctl``'s drain does
+  (``a_flush_four_phase``); without that, a request raised right after a flush clears
+  the core side at once and can take a stale zero for done.
 * ``fdm_burst_arb``: weights and requests may change in any cycle (CTRL writes, flushes
   and soft resets do). A channel's wait counts enabled cycles without a grant since it
   raised its request or the weights last changed; a change restarts the count with the
