@@ -63,7 +63,9 @@ Crossing constraints
   domain's clock. For hold, a neighbouring register at the fast corner: inputs change no
   earlier than 30 ps after the edge (its clock-to-Q), outputs must hold 40 ps (its hold
   time). A BUFx2 drives every input but the clocks; every output drives 4 fF. Replace
-  these with the neighbours' real figures.
+  these with the neighbours' real figures. The input minimum is taken from the ideal
+  clock edge, while the block's registers see their clock-tree delay: on robot-min the
+  flow's hold repair inserted 10,073 buffers at clock-tree synthesis.
 * The domains are one asynchronous clock group with ``-allow_paths``: the crossing paths
   stay timed, where a plain asynchronous group would cut them.
 * Every path between two clocks is bounded by ``set_max_delay -ignore_clock_latency`` to

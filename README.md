@@ -190,5 +190,7 @@ One line each: what, and why it stands.
   bursts and the faster W runs. Other channels get grants out of turn while the owner
   refills its two-cycle sizing pipeline, so a single channel with bursts under three beats
   cannot fill W by itself.
+- Record latency under WREADY back-pressure at full load is not tested: the latency
+  bound counts W beats, so it stretches with the cycles WREADY is low.
 - `fdm_hs_sync`'s concurrent assertions miss a launch in the capture edge itself, which
   its formal proof covers.
