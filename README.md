@@ -113,9 +113,9 @@ Each row names the make target that measured it and the commit it measured.
 | smallest packet lost nowhere at full rate, 100-cycle B: shortest found / every length from (bound set by the write slots) | 208 / 320 B (160 B) | 208 / 320 B (160 B) | - | `make bench` (463499d) |
 | longest B latency with 1,500-byte packets lost nowhere, MAX_BURST 256 B / largest (bound set by the write slots) | 243 / 706 cycles (258 / 796) | 218 / 356 cycles (258 / 433) | 100 | `make bench` (463499d) |
 | record AWVALID after the last data B at the throughput load with unaligned buffers and the 8-AW memory, max cycles at MAX_BURST 256 B / 1 KiB / 2 KiB (robot-min 256 / 512 B); nine records falling due behind one 2,048-byte burst, max | 6 / 6 / 6; 118 | 6 / 6; - | 1..64 | `make bench` (463499d) |
-| `make test`: passed / failed / known failures; time on 2 workers | 115 / 0 / 0; 8 min 13 s | | all pass | `.ci/run` (cfdb24b) |
-| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`, beside a layout run): lint, elab, formal, doc, FuseSoC lint, test | 10 min 12 s | | about 12 min | `.ci/run` (cfdb24b) |
-| formal: tasks PASS; time on 2 cores | 15 of 15; 63 s | | all PASS | `make formal` in `.ci/run` (cfdb24b) |
+| `make test`: passed / failed / known failures; time on 2 workers | 115 / 0 / 0; 7 min 33 s | | all pass | `.ci/run` (fc437b5) |
+| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): lint, elab, formal, doc, FuseSoC lint, test | 9 min 3 s | | about 12 min | `.ci/run` (fc437b5) |
+| formal: tasks PASS; time on 2 cores | 15 of 15; 48 s | | all PASS | `make formal` in `.ci/run` (fc437b5) |
 | line / branch / expression / toggle coverage after exclusions; cover points hit | 100 % / 100 % (440 of 440) / 98.5 % / 96.0 %; 37 of 40 | 100 % / 100 % (449 of 449) / 99.2 % / 96.8 %; 38 of 42 | 100 % / 100 % / reported / 95 %; all | `make cover` (463499d, with `top_cover_extra` of cb79d45 merged in) |
 | mutants killed (robot-min; 56 drawn lines and 6 chosen faults) | 55 of 62, 88.7 % (91.7 % without the two proved equivalent) | | 95 % | `make mutants` (3272da4 draw; run at 1685669) |
 | synthesized netlist in Icarus from X: control outputs known after reset; short traffic with a DECERR, a soft reset and a re-arm against the model | - | pass (220 s) | pass | `make gl` (463499d) |
