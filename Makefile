@@ -46,16 +46,24 @@ fusesoc-lint:
 	done
 
 # Waivers are in the RTL at the line they cover, each with its reason.
+# FDM_ASAP7_MACROS: the RAM macro tiles synthesis builds; the model gives the macro's ports.
+MACRO_MODEL := dv/gl/fakeregfile_128x64.v
+
 lint-verilator:
 	@for top in $(TOPS); do \
 	  echo "verilator -Wall $$top"; \
 	  verilator --lint-only -Wall rtl/fdm_lint.vlt -f $(RTL_F) --top-module $$top || exit 1; \
+	  echo "verilator -Wall $$top, FDM_ASAP7_MACROS"; \
+	  verilator --lint-only -Wall +define+FDM_ASAP7_MACROS rtl/fdm_lint.vlt -f $(RTL_F) \
+	    $(MACRO_MODEL) --top-module $$top || exit 1; \
 	done
 
 lint-slang:
 	@for top in $(TOPS); do \
 	  echo "slang $$top"; \
 	  slang -q -f $(RTL_F) --top $$top || exit 1; \
+	  echo "slang $$top, FDM_ASAP7_MACROS"; \
+	  slang -q -D FDM_ASAP7_MACROS -f $(RTL_F) $(MACRO_MODEL) --top $$top || exit 1; \
 	done
 
 # The venv's bin goes first on PATH: Verilator's build scripts call python3, which must
@@ -98,14 +106,17 @@ contain:
 bench:
 	$(SIM_EXTRA) -k bench; rc=$$?; cat $(BUILD)/bench_*.txt; exit $$rc
 
+# Each top level as simulated, then with FDM_ASAP7_MACROS (FDM_MACROS=1) as synthesized.
 elab:
 	@mkdir -p $(BUILD)
-	@for top in $(TOPS); do \
-	  echo "yosys elab $$top"; \
-	  FDM_TOP=$$top yosys -q -l $(BUILD)/elab_$$top.log -c syn/elab.tcl || exit 1; \
-	  grep -q "Number of cells\|cells" $(BUILD)/elab_$$top.txt || { echo "elab report missing for $$top"; exit 1; }; \
-	  echo "  $$top: no latch, loop, undriven or multiply driven net"; \
-	done
+	@for top in $(TOPS); do for macros in "" 1; do \
+	  name=$$top$${macros:+_macros}; \
+	  echo "yosys elab $$top$${macros:+, FDM_ASAP7_MACROS}"; \
+	  FDM_TOP=$$top FDM_MACROS=$$macros yosys -q -l $(BUILD)/elab_$$name.log -c syn/elab.tcl \
+	    || { grep -A3 ': error:' $(BUILD)/elab_$$name.log; exit 1; }; \
+	  grep -q "Number of cells\|cells" $(BUILD)/elab_$$name.txt || { echo "elab report missing for $$name"; exit 1; }; \
+	  echo "  $$name: no latch, loop, undriven or multiply driven net"; \
+	done; done
 
 # SymbiYosys proofs, one .sby per block; every task must end in PASS (FORMAL_SBY picks files,
 # FORMAL_JOBS caps the tasks sby runs at once).
