@@ -45,10 +45,10 @@ fusesoc-lint:
 	    || { tail -20 $(BUILD)/fusesoc/$$target.log; exit 1; }; \
 	done
 
-# Waivers are in the RTL at the line they cover, each with its reason.
 # FDM_ASAP7_MACROS: the RAM macro tiles synthesis builds; the model gives the macro's ports.
 MACRO_MODEL := dv/gl/fakeregfile_128x64.v
 
+# Waivers are in the RTL at the line they cover, each with its reason.
 lint-verilator:
 	@for top in $(TOPS); do \
 	  echo "verilator -Wall $$top"; \
