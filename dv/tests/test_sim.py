@@ -1,5 +1,6 @@
 """Builds fdm_tb with Verilator once per configuration and runs each top-level cocotb module
-as one pytest item per (configuration, module). FDM_CFGS selects configurations."""
+as one pytest item per (configuration, module). FDM_CFGS selects configurations; main_macros
+is robot-main with its RAMs tiled from the macro model, for the modules that name it."""
 import ast
 import fcntl
 import os
@@ -116,7 +117,7 @@ def build_model(build_dir, **build_args):
 
 
 def cfgs():
-    return os.environ.get("FDM_CFGS", "main min").split()
+    return os.environ.get("FDM_CFGS", "main min main_macros").split()
 
 
 def file_list():
@@ -137,20 +138,34 @@ def top_build_dir(cfg):
     return ROOT / "build" / (f"cov_{cfg}" if COVERAGE else f"sim_{cfg}")
 
 
+# Build -> (configuration the tests see as FDM_CFG, defines, sources beside rtl/fdm.f).
+# main_macros tiles robot-main's RAMs over 4,096 bits from fakeregfile_128x64 as synthesis
+# does, on the macro's simulation model; the wrapper's simulation checks stay on.
+BUILDS = {
+    "main": ("main", {}, []),
+    "min": ("min", {"FDM_CFG_MIN": 1}, []),
+    "main_macros": ("main", {"FDM_ASAP7_MACROS": 1}, [DV / "gl" / "fakeregfile_128x64.v"]),
+}
+
+
 def build(cfg):
+    _, defines, extra = BUILDS[cfg]
     sources, includes = file_list()
     return build_model(
         top_build_dir(cfg),
-        sources=sources + [DV / "tb" / "fdm_tb.sv", DV / "tb" / "fdm_tb_backdoor.vlt"],
+        sources=sources + extra + [DV / "tb" / "fdm_tb.sv", DV / "tb" / "fdm_tb_backdoor.vlt"],
         includes=includes,
         hdl_toplevel="fdm_tb",
-        defines={"FDM_CFG_MIN": 1} if cfg == "min" else {},
+        defines=defines,
         build_args=BUILD_ARGS,
         timescale=("1ns", "1ps"),
     )
 
 
-CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES]
+# Every module on main and min (skipped where it does not apply); on main_macros only the
+# modules that name it.
+CASES = [(cfg, mod) for cfg in ("main", "min") for mod in MODULES] + \
+    [("main_macros", mod) for mod in MODULES if "main_macros" in MODULES[mod]]
 
 
 def skip_unless_selected(cfg, module, modules):
@@ -215,4 +230,5 @@ def test_top(cfg, module, request):
     skip_unless_selected(cfg, module, MODULES)
     if module in KNOWN_ISSUES:
         request.applymarker(pytest.mark.xfail(reason=KNOWN_ISSUES[module], strict=False))
-    run_module(build(cfg), cfg, module, "fdm_tb", top_build_dir(cfg), KNOWN_CASES.get(module))
+    run_module(build(cfg), BUILDS[cfg][0], module, "fdm_tb", top_build_dir(cfg),
+               KNOWN_CASES.get(module))
