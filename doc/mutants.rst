@@ -85,6 +85,30 @@ all         62      55     25 by an assertion, 7 by the watchdog, 23 by a
 95 %, so it is missed. Leaving out m34 and m52, proved equivalent by eqy (below), gives
 55 of 60, 91.7 %.
 
+Reported faults
+---------------
+
+``r01`` is a fault reported from outside the draw, on ``fdm_ram_1r1w``'s macro branch,
+which no unit file holds and only a build with ``FDM_ASAP7_MACROS`` compiles: the
+two-tile read select taken from ``raddr_i[AddrBits-0-:SelBits]``, one bit above the
+address. It runs on ``main_macros``, the smallest build that has the line, against
+``top_ram_tiles``, and is killed (``fdm_mutants.py run --ids r01``, baseline 58 s):
+the test's buffer and record compare. Verilator warns (SELRANGE) and builds the
+out-of-range select as address bit 0, so the fault simulated is a select that follows
+bit 0; a 4-state simulator would give X. ``make lint`` and ``make elab`` reject the line
+as written (Verilator SELRANGE, slang ``range-oob``). It is not in the kill ratio above,
+which is of the 62 rows of that run.
+
+Five more faults of that branch, run the same way from a table outside the repository,
+are not in the table: ``top_ram_tiles`` kills the tile write enable with ``||`` for
+``&&`` (line 44), the read decode one address bit low (45), the macro write address
+taken from bits 7:1 (54) and the read data taken from tile 0 alone (73). The read
+select loaded on every edge, not only with ``re_i`` (67), survives; it is argued
+equivalent at the ports, not proved: both consumers use ``rdata_o`` only in the cycle
+after a read edge (``fdm_burst_w``'s W stage, ``fdm_cpl``'s record read), and at a read
+edge both versions load the same bit. It breaks only the wrapper's own property that
+read data holds while ``re_i`` is low, which no block output shows.
+
 Survivors
 ---------
 

@@ -90,9 +90,11 @@ completion packet-info store   256 x 192 bits, 2 x 3 macros 16 x 128 bits in flo
 
 Limits follow ``max_burst_limit`` = min(4 KiB, 256 beats, FIFO / 2) and
 ``runt_min_limit`` = FIFO bytes - 2 rows. RAMs map to macros only with
-``FDM_ASAP7_MACROS`` defined; simulation uses the wrapper's own model, and checks that
-a read hits a row written since the write-domain reset and not one whose write clock
-edge falls in the read clock cycle ending at the read edge.
+``FDM_ASAP7_MACROS`` defined: in synthesis, and in the ``main_macros`` test build
+(robot-main on the macro's simulation model, ``dv/gl/fakeregfile_128x64.v``); the other
+builds use the wrapper's own array. Every simulation checks that a read hits a row
+written since the write-domain reset and not one whose write clock edge falls in the
+read clock cycle ending at the read edge.
 
 MAX_BURST resets to 256 bytes. Longer bursts tolerate a slower memory (``make bench``,
 robot-main, 1,500-byte packets at full rate: 243 cycles of B latency at 256 bytes, 706
@@ -681,7 +683,8 @@ Test plan
 * ``test_unit.py``: ``unit_*.py`` on ``dv/tb/fdm_pkt_tb.sv`` (one ingress and packet
   FIFO, core side emulated from :doc:`interfaces`);
 * ``test_sim.py``: ``top_*.py`` on ``dv/tb/fdm_tb.sv``, both configurations unless a
-  module limits itself.
+  module limits itself, and on ``main_macros`` (robot-main with ``FDM_ASAP7_MACROS``,
+  RAMs tiled from the macro model as synthesis tiles them) the modules that name it.
 
 Simulation is Verilator with assertions on, random initial state and fixed seeds.
 Every top-level case ends in ``FdmEnv.check()``: the memory image over rings and
@@ -798,6 +801,10 @@ lists tests; it records no results.
      - ``top_late_channel::stream_clock_stopped_through_aresetn``
    * - a soft-reset request that reaches the core while it drains for ``s_rstn``
      - ``top_cover_extra::request_reaches_core_in_drain``
+   * - RAM macro tiles: every row of each tile of the packet FIFOs and the packet-info
+       store written and read twice or more, a packet across each tile boundary, the FIFO
+       holding whole packets on both sides of it under AW/W stalls and slow B
+     - ``top_ram_tiles::tiles_every_row`` (main, min, ``main_macros``)
    * - stray B while its write's AW is held back; with the data's B DECERR; four in a row (R32)
      - ``top_glb::stray_b_while_aw_held``, ``stray_b_while_aw_held_data_decerr``, ``four_stray_bs_while_aw_held``
    * - ring passing the top of the address space refused; ring ending at it works (R33)
@@ -831,7 +838,7 @@ Every test's end check also fails on W beats left without an AW, or an AW left s
 of W beats.
 
 The target checks were each seen to fail on a deliberate test bug applied to a scratch
-copy of the RTL, never to the product (robot-min):
+copy of the RTL, never to the product (robot-min unless named):
 
 ==================================================== ================================== ===============================
 deliberate test bug (scratch copy)                   caught by                          check that fired
@@ -846,7 +853,15 @@ first) one beat higher, past its buffer                                         
 ``fdm_cpl``: record byte count + 1                   ``top_contain::containment``       record and buffer compare
 ``fdm_burst_w``: the 100th record's last beat sent   ``top_bench::throughput``          W beat without an AW
 twice, the RTL's own W count check relaxed
+``fdm_ram_1r1w``: tile select from                   ``top_ram_tiles::tiles_every_row`` bytes outside posted buffers;
+``raddr_i[AddrBits-0-:SelBits]`` (``main_macros``)   (``main_macros``)                  buffer and record compare
 ==================================================== ================================== ===============================
+
+``top_ram_tiles`` also checks its own reach (every FIFO row used twice, more packets per
+channel than twice the packet-info entries, whole packets held on both sides of every
+tile boundary); each of these failed on a test bug in a scratch copy of the test (1.5
+FIFO laps; 12-16-row packets with the packet-count rule dropped, robot-main; a B latency
+of 2-4 cycles).
 
 ``make contain`` (``CONTAIN_SEEDS``, default 50 seeds, five per simulation) and
 ``make bench`` (limit sweeps, ``dv/tests/bench_limits.py``, one simulation per point;

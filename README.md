@@ -77,17 +77,20 @@ make lint elab formal doc fusesoc-lint test
 
 - `make lint`: regenerates the register files into `build/regs` and fails on any
   difference, checks `fafnir_dma.core` against `rtl/fdm.f`, then Verilator `-Wall` and slang
-  on both configurations (waivers in `rtl/fdm_lint.vlt` and at their line, each with its
+  on both configurations, each also with `FDM_ASAP7_MACROS` (the RAM macro tiles that
+  synthesis builds; waivers in `rtl/fdm_lint.vlt` and at their line, each with its
   reason).
-- `make elab`: Yosys `read_slang` on both configurations; fails on any latch,
-  combinational loop, undriven or multiply driven net.
+- `make elab`: Yosys `read_slang` on both configurations, without and with
+  `FDM_ASAP7_MACROS`; fails on any latch, combinational loop, undriven or multiply driven
+  net.
 - `make formal`: SymbiYosys proofs (`dv/formal`, specification section Formal proofs);
   fails on any task not PASS.
 - `make doc`: Sphinx, warnings as errors. `make fusesoc-lint`: the core's lint targets.
 - `make test`: pytest over `dv/tests`: the model's own tests, the register-map check, the
   ingress+FIFO unit bench and the top-level cocotb simulations (Verilator, assertions on,
-  random initial state, fixed seeds) of both configurations, on two pytest-xdist workers
-  (`TEST_JOBS=0` for one process; `FDM_CFGS=min` selects one configuration). Modules or
+  random initial state, fixed seeds) of both configurations, and `top_ram_tiles` also on
+  `main_macros` (robot-main with its RAMs tiled from the macro's simulation model), on two
+  pytest-xdist workers (`TEST_JOBS=0` for one process; `FDM_CFGS=min` selects one build). Modules or
   cases marked `FDM_KNOWN_ISSUE` / `FDM_KNOWN_ISSUE_CASES` are known failures, listed
   below; they report XFAIL and do not fail the target (none is marked today).
 
