@@ -116,11 +116,11 @@ Each row names the make target that measured it and the commit it measured.
 | smallest packet lost nowhere at full rate, 100-cycle B: shortest found / every length from (bound set by the write slots) | 208 / 320 B (160 B) | 208 / 320 B (160 B) | - | `make bench` (463499d) |
 | longest B latency with 1,500-byte packets lost nowhere, MAX_BURST 256 B / largest (bound set by the write slots) | 243 / 706 cycles (258 / 796) | 218 / 356 cycles (258 / 433) | 100 | `make bench` (463499d) |
 | record AWVALID after the last data B at the throughput load with unaligned buffers and the 8-AW memory, max cycles at MAX_BURST 256 B / 1 KiB / 2 KiB (robot-min 256 / 512 B); nine records falling due behind one 2,048-byte burst, max | 6 / 6 / 6; 118 | 6 / 6; - | 1..64 | `make bench` (463499d) |
-| `make test`: passed / failed / known failures; time on 2 workers | 115 / 0 / 0; 7 min 33 s | | all pass | `.ci/run` (fc437b5) |
-| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): lint, elab, formal, doc, FuseSoC lint, test | 9 min 3 s | | about 12 min | `.ci/run` (fc437b5) |
-| formal: tasks PASS; time on 2 cores | 15 of 15; 48 s | | all PASS | `make formal` in `.ci/run` (fc437b5) |
+| `make test`: passed / failed / known failures; time on 2 workers | 118 / 0 / 0; 14 min 28 s | | all pass | `.ci/run` (9939755) |
+| `.ci/run` from a fresh clone, empty HOME, 2 cores (`taskset -c 0,1`): lint, elab, formal, doc, FuseSoC lint, test; the previous commit on the same machine | 17 min 26 s; 15 min 52 s (3e04cb7) | | about 12 min | `.ci/run` (9939755) |
+| formal: tasks PASS; time on 2 cores | 15 of 15; 93 s | | all PASS | `make formal` in `.ci/run` (9939755) |
 | line / branch / expression / toggle coverage after exclusions; cover points hit | 100 % / 100 % (440 of 440) / 98.5 % / 96.0 %; 37 of 40 | 100 % / 100 % (449 of 449) / 99.2 % / 96.8 %; 38 of 42 | 100 % / 100 % / reported / 95 %; all | `make cover` (463499d, with `top_cover_extra` of cb79d45 merged in) |
-| mutants killed (robot-min; 56 drawn lines and 6 chosen faults) | 55 of 62, 88.7 % (91.7 % without the two proved equivalent) | | 95 % | `make mutants` (3272da4 draw; run at 1685669) |
+| mutants killed (robot-min; 56 drawn lines and 6 chosen faults); the reported macro-branch fault `r01` (`main_macros`) | 55 of 62, 88.7 % (91.7 % without the two proved equivalent); `r01` killed by `top_ram_tiles` | | 95 % | `make mutants` (3272da4 draw; run at 1685669); `fdm_mutants.py run --ids r01` (9939755) |
 | synthesized netlist in Icarus from X: control outputs known after reset; short traffic with a DECERR, a soft reset and a re-arm against the model | - | pass (220 s) | pass | `make gl` (463499d) |
 | cells / area / fakeregfile_128x64 macros after synthesis | 183,568 / 37,186 um^2 / 38 | 56,635 / 8,935 um^2 / 2 | - | `make synth` (c823e3f) |
 | worst setup slack after synthesis, slow corner, ideal clocks, no wires: aclk 500 MHz / s_clk 200 MHz / wb_clk 100 MHz / crossings | +0.676 / +3.005 / +5.904 / +0.748 ns | +0.733 / +3.010 / +6.035 / +0.737 ns | >= 0 | `make synth` (c823e3f) |
@@ -197,3 +197,7 @@ One line each: what, and why it stands.
   bound counts W beats, so it stretches with the cycles WREADY is low.
 - `fdm_hs_sync`'s concurrent assertions miss a launch in the capture edge itself, which
   its formal proof covers.
+- `.ci/run` takes 17 min 26 s on two cores of this machine, over its about-12-minute aim:
+  the previous commit takes 15 min 52 s here (9 min 3 s on the machine of its own run), and
+  the `FDM_ASAP7_MACROS` lint, elab and `main_macros` build with `top_ram_tiles` add the
+  rest.
